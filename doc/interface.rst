@@ -1,0 +1,398 @@
+Interface specification
+=======================
+
+Desert-BPU predicts one fetch block per cycle and hands the blocks to the
+instruction fetch unit through a 64-entry fetch target queue (FTQ). The
+execute stage corrects it with redirects, and the reorder buffer retires its
+blocks in order with commits, which is when the tables learn. This page
+specifies what you see at the ports, fully enough to build a testbench from.
+The prediction algorithms and the training rules are in :doc:`prediction`.
+
+Clock, reset and addresses
+--------------------------
+
+The block has one clock (``clk_i``, 575 MHz) and one active-low reset
+(``rst_ni``). Reset is asserted asynchronously and released through a
+two-flop synchronizer, so the block leaves reset on the second rising edge
+after ``rst_ni`` rises.
+
+Virtual addresses are 39 bits. Instruction addresses are halfword aligned,
+so every PC at the ports carries address bits 38 to 1 (type ``pc_t``, 38
+bits). A *chunk* is an aligned 32-byte region, and an *offset* is the
+halfword index of an instruction inside its chunk (4 bits). A fetch block
+lies inside one chunk. It starts at its start PC and ends at its *end
+offset*, the offset of the first halfword of its last instruction. A 4-byte
+instruction that starts at offset 15 belongs to the chunk where it starts.
+
+After reset the block clears every table in an initialization sweep of 512
+cycles. During reset and the sweep, ``bpu_exu_redirect_ready_o`` and
+``bpu_rob_commit_ready_o`` are low and no fetch request or flush is valid.
+In the cycle after the sweep's last row both ready signals rise and stay
+high until the next reset. The block then waits for a redirect, which is
+the *start* and gives the first start PC (see `Redirect`_).
+
+A reset in mid-traffic voids every queue entry and every request in flight.
+The fetch unit and the backend must drop their own state for the block when
+they see the reset, because no flush is sent.
+
+Ports
+-----
+
+Every payload is a packed struct of ``dbp_pkg``. Fields are listed from the
+most significant bit down.
+
+.. list-table:: Ports of ``dbp_top``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``bpu_ifu_req_valid_o``
+     - out
+     - 1
+     - Fetch request valid
+   * - ``ifu_bpu_req_ready_i``
+     - in
+     - 1
+     - Fetch unit takes the request
+   * - ``bpu_ifu_req_o``
+     - out
+     - ``fetch_req_t``
+     - Fetch request payload
+   * - ``bpu_ifu_flush_valid_o``
+     - out
+     - 1
+     - Fetch flush
+   * - ``bpu_ifu_flush_idx_o``
+     - out
+     - 6
+     - First void FTQ entry
+   * - ``exu_bpu_redirect_valid_i``
+     - in
+     - 1
+     - Redirect valid
+   * - ``bpu_exu_redirect_ready_o``
+     - out
+     - 1
+     - Redirect accepted
+   * - ``exu_bpu_redirect_i``
+     - in
+     - ``redirect_t``
+     - Redirect payload
+   * - ``rob_bpu_commit_valid_i``
+     - in
+     - 1
+     - Commit valid
+   * - ``bpu_rob_commit_ready_o``
+     - out
+     - 1
+     - Commit accepted
+   * - ``rob_bpu_commit_i``
+     - in
+     - ``commit_t``
+     - Commit payload
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1 each
+     - APB3 control
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - APB3 byte address
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - APB3 write data
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - APB3 read data
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - APB3 ready
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - APB3 error
+
+Each struct is packed in declaration order, the first field in the most
+significant bits, as declared in ``rtl/dbp_pkg.sv``. ``fetch_req_t`` is 87
+bits, ``redirect_t`` 55 bits and ``commit_t`` 69 bits.
+
+.. list-table:: ``fetch_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``idx``
+     - 86:81
+     - FTQ entry of the block
+   * - ``start_pc``
+     - 80:43
+     - First instruction of the block
+   * - ``end_offset``
+     - 42:39
+     - Offset of the block's last instruction, 15 when the block runs to
+       the end of its chunk
+   * - ``taken``
+     - 38
+     - The block ends with a predicted-taken control-flow instruction
+   * - ``next_pc``
+     - 37:0
+     - Start PC of the following block
+
+.. list-table:: ``redirect_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``idx``
+     - 6
+     - FTQ entry of the redirecting instruction
+   * - ``offset``
+     - 4
+     - Offset of the redirecting instruction in the entry's chunk
+   * - ``kind``
+     - 3
+     - ``cfi_kind_e`` of the instruction, ``CfiNone`` when it is not a
+       control-flow instruction
+   * - ``taken``
+     - 1
+     - The instruction was taken (always 1 for jumps, calls and returns)
+   * - ``rvc``
+     - 1
+     - The instruction is 2 bytes long
+   * - ``replay``
+     - 1
+     - With ``CfiNone`` only: the instruction did not complete and is
+       fetched again (trap, replay)
+   * - ``empty``
+     - 1
+     - With ``replay`` only: no earlier instruction of the entry remains
+   * - ``target``
+     - 38
+     - Correct next PC
+
+.. list-table:: ``commit_t``
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``idx``
+     - 6
+     - FTQ entry, must be the oldest live entry
+   * - ``cond_mask``
+     - 16
+     - Bit *o* set when a conditional branch at offset *o* retired in the
+       block
+   * - ``taken_cfi.valid``
+     - 1
+     - The block ended with a taken control-flow instruction
+   * - ``taken_cfi.offset``
+     - 4
+     - Its offset
+   * - ``taken_cfi.kind``
+     - 3
+     - Its kind, never ``CfiNone``
+   * - ``taken_cfi.rvc``
+     - 1
+     - It is 2 bytes long
+   * - ``taken_cfi.target``
+     - 38
+     - Its target
+
+.. list-table:: ``cfi_kind_e``
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Instruction
+   * - 0
+     - ``CfiNone``
+     - Not a control-flow instruction
+   * - 1
+     - ``CfiCond``
+     - Conditional branch
+   * - 2
+     - ``CfiJump``
+     - ``jal`` or ``jalr`` that neither links nor returns
+   * - 3
+     - ``CfiIjump``
+     - ``jalr`` that neither links nor returns
+   * - 4
+     - ``CfiCall``
+     - ``jal`` or ``jalr`` whose destination is ``x1`` or ``x5``
+   * - 5
+     - ``CfiRet``
+     - ``jalr`` whose source is ``x1`` or ``x5`` and destination is
+       neither
+   * - 6
+     - ``CfiPopPush``
+     - ``jalr`` with both, source and destination different link
+       registers
+
+The kinds follow the return-address hints of the ``jalr`` section in the
+RISC-V unprivileged ISA manual (Volume I, "Unconditional Jumps").
+
+Fetch request
+-------------
+
+The FTQ presents its entries in order. An entry's request can be valid from
+the cycle in which its block is in prediction stage s1. A request is taken
+in a cycle in which ``bpu_ifu_req_valid_o`` and ``ifu_bpu_req_ready_i`` are
+both high. The request is not held stable while ready is low: a flush, an
+override or a redirect can withdraw it or change its payload, and the
+fetch unit takes whatever is presented in a cycle with both high.
+
+The first request of a block carries the micro-BTB's guess. When stage s2
+finds that the final prediction differs, the entry is rewritten and sent
+again, after a flush that names it.
+
+Fetch flush
+-----------
+
+``bpu_ifu_flush_valid_o`` is a one-cycle pulse with the first void entry in
+``bpu_ifu_flush_idx_o``. It voids every request taken in an earlier cycle
+for that entry and every younger one. A request taken in the same cycle as
+the flush is not voided. The fetch unit must accept a flush in any cycle.
+
+A flush is sent in the cycle after every override and every accepted
+redirect other than the start. For an override of entry *i* it names *i*,
+whether or not *i* had been sent. For a redirect of entry *X* it names *X*
+when the redirect voids *X*, and *X* + 1 otherwise.
+
+Redirect
+--------
+
+A redirect is taken in a cycle in which ``exu_bpu_redirect_valid_i`` and
+``bpu_exu_redirect_ready_o`` are both high. Ready is low only during reset
+and the sweep. The backend sends at most one redirect per cycle.
+
+The first redirect after reset is the start. Its index and all fields but
+``target`` are ignored, it restores nothing, and the block at ``target``
+takes entry 0.
+
+Any later redirect names a live entry *X*: one that has been predicted and
+is neither committed nor flushed. A redirect names the instruction that
+mispredicted, and ``offset`` must lie between *X*'s start offset and its
+end offset. It must come at least four cycles after *X*'s first fetch
+request was taken, and never names an entry that an earlier redirect
+flushed. Its effect on *X* depends on the kind:
+
+.. list-table:: Redirect kinds
+   :header-rows: 1
+
+   * - Kind
+     - Entry *X* afterwards
+     - Corrected block
+   * - Any control-flow kind
+     - Ends at ``offset``, taken as given, next PC ``target``
+     - *X* + 1 at ``target``
+   * - ``CfiNone``, ``replay`` low
+     - The instruction completes and ends the block: ends at
+       ``offset``, not taken, next PC ``target``
+     - *X* + 1 at ``target``
+   * - ``CfiNone``, ``replay`` high, ``empty`` high or ``offset`` equal to
+       the start offset
+     - Voided, never trains
+     - *X* at ``target``
+   * - ``CfiNone``, ``replay`` high, otherwise
+     - Ends at ``offset`` − 1, not taken, next PC ``target``
+     - *X* + 1 at ``target``
+
+Every entry younger than the corrected block's is freed at once, so a
+redirect with the queue full restarts without waiting. The corrected block
+is in stage s0 in the cycle after the redirect is taken, and its fetch
+request is valid two cycles after it (cycle *t* + 2 for a redirect taken in
+*t*) when the fetch unit is ready.
+
+The predictor keeps one queue entry free for a corrected block. The single
+exception is a redirect of the block that took that last entry, before any
+commit frees one: its corrected block waits in s0 until a commit is taken,
+and its request leaves two cycles after that commit.
+
+A redirect that does not name a live entry is dropped and raises an error
+event with its index (see `Errors`_). A commit taken in the same cycle
+leaves the live range first, so a redirect of the entry committed in the
+same cycle is dropped.
+
+Commit
+------
+
+A commit is taken in a cycle in which ``rob_bpu_commit_valid_i`` and
+``bpu_rob_commit_ready_o`` are both high, at most one per cycle. It must
+name the oldest live entry, and must come at least four cycles after the
+entry's first fetch request was taken and at least one cycle after its last
+redirect. The entry is freed in the cycle the commit is taken, and its
+table training runs in the four-stage update pipeline that follows
+(:doc:`prediction`). A commit that is not for the oldest live entry, or
+that comes while no entry is live, is dropped and raises an error event
+with its index.
+
+Errors
+------
+
+A dropped redirect or commit changes no state of the queue or the tables.
+It raises an error event (kind and offending index), which the register
+unit keeps as a sticky error. Until the register unit is built the event
+is visible only to the testbench, through the observation points of
+:doc:`prediction`.
+
+Register port
+-------------
+
+The register port is APB3 with 32-bit data. It is not yet built: every
+access completes with ``apb_pslverr_o`` high and ``apb_prdata_o`` zero.
+``apb_pready_o`` is low while the block is in reset, so no transfer is
+taken during reset.
+
+Requests that meet
+------------------
+
+.. list-table:: Outcome where requests meet on one entry, row or port
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A redirect and a commit update of one table row in the same cycle
+     - Table memories are written in update stage u3. A read issued in
+       the cycle of a write returns the old row, and a read issued later
+       returns the new one. The corrected block reads its rows in s0, one
+       cycle after the redirect, so it sees every commit whose u3 came
+       before that cycle.
+   * - A redirect in the cycle of an s2 override
+     - The redirect wins. The overriding block is younger than the
+       redirected entry and is squashed with every other block in flight.
+   * - Back-to-back redirects
+     - Each is applied in its cycle. The later one squashes the first
+       one's corrected block.
+   * - A redirect with the queue full
+     - Entries younger than the corrected block are freed in the same
+       cycle and the corrected block enters s0 in the next cycle, except
+       in the case stated under `Redirect`_.
+   * - A redirect and a commit of other entries in the same cycle
+     - Both are applied. The commit frees the oldest entry first.
+   * - A redirect and a commit of the same entry in the same cycle
+     - The commit is applied and the redirect is dropped as an error.
+   * - A fetch request and a flush in the same cycle
+     - The flush voids earlier requests only.
+   * - Two commits of one table row in consecutive cycles
+     - Each commit sees every earlier commit's flop-held state. Memory
+       counters are trained from the values read at prediction, so the
+       later commit's write wins.
+   * - The first cycle after the sweep
+     - Both ready signals are high, and a redirect in that cycle is taken
+       as the start.

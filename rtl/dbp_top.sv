@@ -1,0 +1,186 @@
+// Desert-BPU top level
+
+module dbp_top
+  import dbp_pkg::*;
+(
+  input  logic       clk_i,
+  input  logic       rst_ni,
+
+  // Fetch requests
+  output logic       bpu_ifu_req_valid_o,
+  input  logic       ifu_bpu_req_ready_i,
+  output fetch_req_t bpu_ifu_req_o,
+
+  // Fetch flush
+  output logic       bpu_ifu_flush_valid_o,
+  output ftq_idx_t   bpu_ifu_flush_idx_o,
+
+  // Redirect from execute
+  input  logic       exu_bpu_redirect_valid_i,
+  output logic       bpu_exu_redirect_ready_o,
+  input  redirect_t  exu_bpu_redirect_i,
+
+  // Commit from the reorder buffer
+  input  logic       rob_bpu_commit_valid_i,
+  output logic       bpu_rob_commit_ready_o,
+  input  commit_t    rob_bpu_commit_i,
+
+  // Register port
+  input  logic        apb_psel_i,
+  input  logic        apb_penable_i,
+  input  logic        apb_pwrite_i,
+  input  logic [11:0] apb_paddr_i,
+  input  logic [31:0] apb_pwdata_i,
+  output logic [31:0] apb_prdata_o,
+  output logic        apb_pready_o,
+  output logic        apb_pslverr_o
+);
+
+  logic rst_n;
+
+  logic sweep_busy;
+  sweep_row_t sweep_row;
+
+  pc_t pred_s0_pc;
+  logic pred_ftq_s0_fire;
+  btb_lookup_t btb_pred_s1;
+  bim_ctr_row_t bim_pred_s1;
+  pred_s1_t pred_ftq_s1;
+  pred_s2_t pred_ftq_s2;
+  pred_s3_t pred_ftq_s3;
+
+  restart_t ftq_pred_restart;
+  logic ftq_pred_room;
+  logic ftq_pred_room_last;
+  ftq_idx_t ftq_pred_idx;
+
+  update_t ftq_upd_u1;
+  logic ftq_upd_u2_valid;
+  ftq_idx_t ftq_upd_u2_idx;
+  logic ftq_upd_u3_valid;
+  ftq_idx_t ftq_upd_u3_idx;
+  err_event_t ftq_err;
+
+  // Read by the testbench through the hierarchy
+  /* verilator lint_off UNUSEDSIGNAL */
+  trace_t trace;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reset release
+  dbp_rst_sync u_rst_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // Table initialization
+  dbp_sweep u_sweep (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .sweep_busy_o (sweep_busy),
+    .sweep_row_o  (sweep_row)
+  );
+
+  // Micro-BTB, next-PC select and stage control
+  dbp_pred u_pred (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .sweep_busy_i         (sweep_busy),
+    .ftq_pred_restart_i   (ftq_pred_restart),
+    .ftq_pred_room_i      (ftq_pred_room),
+    .ftq_pred_room_last_i (ftq_pred_room_last),
+    .ftq_pred_idx_i       (ftq_pred_idx),
+    .pred_s0_pc_o         (pred_s0_pc),
+    .pred_ftq_s0_fire_o   (pred_ftq_s0_fire),
+    .btb_pred_s1_i        (btb_pred_s1),
+    .bim_pred_s1_i        (bim_pred_s1),
+    .pred_ftq_s1_o        (pred_ftq_s1),
+    .pred_ftq_s2_o        (pred_ftq_s2),
+    .pred_ftq_s3_o        (pred_ftq_s3)
+  );
+
+  // Main BTB
+  dbp_btb u_btb (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .sweep_busy_i  (sweep_busy),
+    .sweep_row_i   (sweep_row),
+    .pred_btb_s0_pc_i (pred_s0_pc),
+    .btb_pred_s1_o (btb_pred_s1),
+    .ftq_btb_u1_i  (ftq_upd_u1)
+  );
+
+  // Bimodal base predictor
+  dbp_bim u_bim (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .sweep_busy_i  (sweep_busy),
+    .sweep_row_i   (sweep_row),
+    .pred_bim_s0_pc_i (pred_s0_pc),
+    .bim_pred_s1_o (bim_pred_s1),
+    .ftq_bim_u1_i  (ftq_upd_u1)
+  );
+
+  // Fetch target queue and update pipeline
+  dbp_ftq u_ftq (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .sweep_busy_i             (sweep_busy),
+    .bpu_ifu_req_valid_o      (bpu_ifu_req_valid_o),
+    .ifu_bpu_req_ready_i      (ifu_bpu_req_ready_i),
+    .bpu_ifu_req_o            (bpu_ifu_req_o),
+    .bpu_ifu_flush_valid_o    (bpu_ifu_flush_valid_o),
+    .bpu_ifu_flush_idx_o      (bpu_ifu_flush_idx_o),
+    .exu_bpu_redirect_valid_i (exu_bpu_redirect_valid_i),
+    .bpu_exu_redirect_ready_o (bpu_exu_redirect_ready_o),
+    .exu_bpu_redirect_i       (exu_bpu_redirect_i),
+    .rob_bpu_commit_valid_i   (rob_bpu_commit_valid_i),
+    .bpu_rob_commit_ready_o   (bpu_rob_commit_ready_o),
+    .rob_bpu_commit_i         (rob_bpu_commit_i),
+    .ftq_pred_restart_o       (ftq_pred_restart),
+    .ftq_pred_room_o          (ftq_pred_room),
+    .ftq_pred_room_last_o     (ftq_pred_room_last),
+    .ftq_pred_idx_o           (ftq_pred_idx),
+    .pred_ftq_s0_fire_i       (pred_ftq_s0_fire),
+    .pred_ftq_s1_i            (pred_ftq_s1),
+    .pred_ftq_s2_i            (pred_ftq_s2),
+    .pred_ftq_s3_i            (pred_ftq_s3),
+    .ftq_upd_u1_o             (ftq_upd_u1),
+    .ftq_upd_u2_valid_o       (ftq_upd_u2_valid),
+    .ftq_upd_u2_idx_o         (ftq_upd_u2_idx),
+    .ftq_upd_u3_valid_o       (ftq_upd_u3_valid),
+    .ftq_upd_u3_idx_o         (ftq_upd_u3_idx),
+    .ftq_err_o                (ftq_err)
+  );
+
+  // Register port, every access refused until the register unit is built
+  logic apb_access;
+
+  assign apb_access    = apb_psel_i & apb_penable_i;
+  assign apb_prdata_o  = '0;
+  assign apb_pready_o  = rst_n;
+  assign apb_pslverr_o = apb_access & rst_n;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_apb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_apb = ^{apb_pwrite_i, apb_paddr_i, apb_pwdata_i};
+
+  // Observation points
+  always_comb begin
+    trace = '0;
+    trace.s0_fire     = pred_ftq_s0_fire;
+    trace.s0_idx      = ftq_pred_idx;
+    trace.s2_override = pred_ftq_s2.valid & pred_ftq_s2.override;
+    trace.s3_valid    = pred_ftq_s3.valid;
+    trace.s3_idx      = pred_ftq_s3.idx;
+    trace.s3_final    = pred_ftq_s3.final_pred;
+    trace.u2_valid    = ftq_upd_u2_valid;
+    trace.u2_idx      = ftq_upd_u2_idx;
+    trace.u3_valid    = ftq_upd_u3_valid;
+    trace.u3_idx      = ftq_upd_u3_idx;
+    trace.sweep_busy  = sweep_busy;
+    trace.err         = ftq_err;
+  end
+
+endmodule
