@@ -1,0 +1,49 @@
+# Full-design synthesis
+
+lassign $argv top rtl_list sdc out_dir
+set libraries [lrange $argv 4 end]
+
+# Expand a file list, paths from the repository root
+proc list_files {list_file} {
+  set files {}
+  set stream [open $list_file]
+  foreach line [split [read $stream] "\n"] {
+    set line [string trim [regsub {//.*} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend files {*}[list_files [string trim [string range $line 3 end]]]
+    } else {
+      lappend files $line
+    }
+  }
+  close $stream
+  return $files
+}
+
+# Read the cells first, so their picosecond units hold, and the macros last
+read_liberty {*}$libraries
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+read_rtl -top $top {*}[list_files $rtl_list]
+set_reset_inputs rst_ni
+link_design $top
+read_sdc $sdc
+
+synthesize
+write_netlist $out_dir/$top.v
+
+# Report area and the worst paths
+report_design_area > $out_dir/area.txt
+report_cell_usage > $out_dir/cells.txt
+report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -path_count 3 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_tns -max
+set slack [worst_slack -max]
+puts "worst setup slack $slack ps, endpoints in $out_dir/endpoints.txt"
+if {$slack < 0} {
+  puts "synthesis: timing not met at the slow corner"
+  exit 1
+}
