@@ -1,0 +1,13 @@
+// Desert-BPU simulation build, paths from the repository root
+-f rtl/dbp.f
+
+// Register file macro models
+dv/macros/fakeregfile_128x64.v
+dv/macros/fakeregfile_64x64.v
+
+// Bound checkers
+dv/checkers/dbp_ubtb_checker.sv
+dv/checkers/dbp_pred_checker.sv
+dv/checkers/dbp_btb_checker.sv
+dv/checkers/dbp_bim_checker.sv
+dv/checkers/dbp_ftq_checker.sv

@@ -1,0 +1,11 @@
+// Desert-BPU design, paths from the repository root
+rtl/dbp_pkg.sv
+rtl/common/dbp_rst_sync.sv
+rtl/common/dbp_ram_1r1w.sv
+rtl/dbp_sweep.sv
+rtl/dbp_ubtb.sv
+rtl/dbp_pred.sv
+rtl/dbp_btb.sv
+rtl/dbp_bim.sv
+rtl/dbp_ftq.sv
+rtl/dbp_top.sv

@@ -1,0 +1,18 @@
+# Desert-BPU timing constraints
+
+# Times are in picoseconds, the unit of the ASAP7 cell libraries
+set clock_port clk_i
+set clock_period 1739
+
+# Share of the period used outside the block on each side of a port
+set port_share_max 0.30
+set port_share_min 0.0
+
+create_clock -name $clock_port -period $clock_period [get_ports $clock_port]
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max [expr {$port_share_max * $clock_period}] -clock $clock_port $data_inputs
+set_input_delay -min [expr {$port_share_min * $clock_period}] -clock $clock_port $data_inputs
+set_output_delay -max [expr {$port_share_max * $clock_period}] -clock $clock_port [all_outputs]
+set_output_delay -min [expr {$port_share_min * $clock_period}] -clock $clock_port [all_outputs]
