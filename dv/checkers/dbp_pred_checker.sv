@@ -1,0 +1,216 @@
+// Prediction stage assertions
+
+module dbp_pred_checker
+  import dbp_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        sweep_busy_i,
+    input restart_t    restart_i,
+    input logic        room_i,
+    input logic        room_last_i,
+    input ftq_idx_t    ftq_idx_i,
+    input logic        valid_s0_i,
+    input logic        first_s0_i,
+    input pc_t         pc_s0_i,
+    input block_pred_t guess_s0_i,
+    input logic        fire_s0_i,
+    input logic        valid_s1_i,
+    input btb_lookup_t btb_s1_i,
+    input pred_s1_t    s1_i,
+    input logic        valid_s2_i,
+    input block_pred_t guess_s2_i,
+    input pred_s2_t    s2_i,
+    input logic        valid_s3_i,
+    input logic        s3_valid_i,
+    input ftq_idx_t    s3_idx_i,
+    input final_pred_t s3_final_i
+);
+
+  logic room_ok;
+  logic override;
+  logic final_taken_slot;
+
+  assign room_ok  = room_i || (first_s0_i && room_last_i);
+  assign override = s2_i.valid && s2_i.mismatch;
+
+  // Find a taken slot at the final end offset
+  always_comb begin
+    final_taken_slot = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (s3_final_i.slot_valid[slot] && s3_final_i.slot_taken[slot]
+          && s3_final_i.slot_offset[slot] == s3_final_i.pred.end_offset) begin
+        final_taken_slot = 1'b1;
+      end
+    end
+  end
+
+  logic in_reset;
+
+  // Disable on a copy of the reset so that lint does not see it used as a synchronous input.
+  assign in_reset = !rst_ni;
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  default disable iff (in_reset);
+
+  // The formatter breaks lines inside $past, so the properties keep their own layout.
+  // verilog_format: off
+
+  // s0 fire and room
+  a_fire_allowed :
+  assert property (fire_s0_i |-> valid_s0_i && room_ok && !restart_i.valid
+                                 && !s2_i.mismatch && !sweep_busy_i)
+  else $error("s0 fired without a valid block, room, or against a restart or override");
+
+  a_fire_no_stall :
+  assert property (valid_s0_i && room_ok && !restart_i.valid && !s2_i.mismatch
+                   && !sweep_busy_i |-> fire_s0_i)
+  else $error("s0 held a block that could fire");
+
+  // PC register
+  a_restart_load :
+  assert property (restart_i.valid |=> valid_s0_i && first_s0_i
+                                       && pc_s0_i == $past(restart_i.target))
+  else $error("restart target not loaded into the PC register");
+
+  a_override_load :
+  assert property (override && !restart_i.valid |=> pc_s0_i == $past(s2_i.pred.next_pc)
+                                                   && !first_s0_i)
+  else $error("override next PC not loaded into the PC register");
+
+  a_fire_load :
+  assert property (fire_s0_i |=> pc_s0_i == $past(guess_s0_i.next_pc) && !first_s0_i)
+  else $error("guessed next PC not loaded into the PC register");
+
+  a_pc_hold :
+  assert property (!restart_i.valid && !s2_i.mismatch && !fire_s0_i
+                   |=> pc_s0_i == $past(pc_s0_i) && first_s0_i == $past(first_s0_i))
+  else $error("PC register changed while s0 held");
+
+  // Stage advance
+  a_s1_from_s0 :
+  assert property (fire_s0_i |=> valid_s1_i && s1_i.idx == $past(ftq_idx_i)
+                                 && s1_i.start_pc == $past(pc_s0_i)
+                                 && s1_i.pred == $past(guess_s0_i))
+  else $error("s1 does not hold the block that fired s0");
+
+  a_s1_needs_fire :
+  assert property (!fire_s0_i |=> !valid_s1_i)
+  else $error("s1 valid without an s0 fire");
+
+  a_s2_from_s1 :
+  assert property (s1_i.valid |=> valid_s2_i && s2_i.idx == $past(s1_i.idx))
+  else $error("s2 does not hold the block that left s1");
+
+  a_s2_needs_s1 :
+  assert property (!s1_i.valid |=> !valid_s2_i)
+  else $error("s2 valid without a block from s1");
+
+  a_s3_from_s2 :
+  assert property (s2_i.valid |=> valid_s3_i && s3_idx_i == $past(s2_i.idx)
+                                  && s3_final_i.pred == $past(s2_i.pred))
+  else $error("s3 does not hold the final block of s2");
+
+  a_s3_needs_s2 :
+  assert property (!s2_i.valid |=> !valid_s3_i)
+  else $error("s3 valid without a block from s2");
+
+  // Squash
+  a_restart_squash :
+  assert property (restart_i.valid |-> !s1_i.valid && !s2_i.valid && !s3_valid_i && !fire_s0_i)
+  else $error("a block survived a restart");
+
+  a_override_squash :
+  assert property (override |-> !s1_i.valid && !fire_s0_i)
+  else $error("a younger block survived an override");
+
+  // Override against a direct comparison
+  a_override_exact :
+  assert property (s2_i.valid |-> s2_i.mismatch == (s2_i.pred != guess_s2_i))
+  else $error("override flag disagrees with the final block and the guess");
+
+  a_override_valid :
+  assert property (s2_i.mismatch |-> valid_s2_i)
+  else $error("override raised without a block in s2");
+
+  // Queue indices of neighbouring blocks
+  a_idx_s0_s1 :
+  assert property (fire_s0_i && s1_i.valid |-> ftq_idx_i == s1_i.idx + 1'b1)
+  else $error("s0 reserves entry %0d behind s1 entry %0d", ftq_idx_i, s1_i.idx);
+
+  a_idx_s1_s2 :
+  assert property (s1_i.valid && s2_i.valid |-> s1_i.idx == s2_i.idx + 1'b1)
+  else $error("s1 entry %0d does not follow s2 entry %0d", s1_i.idx, s2_i.idx);
+
+  a_idx_s2_s3 :
+  assert property (s2_i.valid && s3_valid_i |-> s2_i.idx == s3_idx_i + 1'b1)
+  else $error("s2 entry %0d does not follow s3 entry %0d", s2_i.idx, s3_idx_i);
+
+  // BTB slots as delivered at s1
+  a_btb_slot_order :
+  assert property (s1_i.valid && btb_s1_i.slot[1].valid
+                   |-> btb_s1_i.slot[0].valid && btb_s1_i.slot[1].offset > btb_s1_i.slot[0].offset)
+  else $error("BTB slot 1 is not above slot 0");
+
+  a_btb_cut_slot :
+  assert property (s1_i.valid && btb_s1_i.third |-> btb_s1_i.slot[1].valid)
+  else $error("BTB cut a block with fewer than two slots");
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    a_btb_slot_offset :
+    assert property (s1_i.valid && btb_s1_i.slot[slot].valid
+                     |-> btb_s1_i.slot[slot].offset >= s1_i.start_pc[OffsetWidth-1:0]
+                         && btb_s1_i.slot[slot].kind != CfiNone)
+    else $error("BTB slot %0d lies before the start offset or has no kind", slot);
+  end
+
+  // Final block
+  a_final_end :
+  assert property (s3_valid_i |-> s3_final_i.pred.end_offset
+                                  >= s3_final_i.start_pc[OffsetWidth-1:0]
+                                  && s3_final_i.pred.hist.count <= 2'd2)
+  else $error("final block ends before its start or adds more than two history bits");
+
+  a_final_taken :
+  assert property (s3_valid_i && s3_final_i.pred.taken |-> final_taken_slot)
+  else $error("final block is taken without a taken slot at its end");
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_final_slot
+    a_final_slot_clear :
+    assert property (s3_valid_i && !s3_final_i.slot_valid[slot]
+                     |-> s3_final_i.slot_offset[slot] == '0
+                         && s3_final_i.slot_kind[slot] == CfiNone
+                         && !s3_final_i.slot_taken[slot])
+    else $error("final slot %0d is not valid but has fields set", slot);
+  end
+
+  // verilog_format: on
+
+endmodule
+
+bind dbp_pred dbp_pred_checker u_pred_checker (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .sweep_busy_i(sweep_busy_i),
+    .restart_i   (ftq_pred_restart_i),
+    .room_i      (ftq_pred_room_i),
+    .room_last_i (ftq_pred_room_last_i),
+    .ftq_idx_i   (ftq_pred_idx_i),
+    .valid_s0_i  (valid_s0_q),
+    .first_s0_i  (first_s0_q),
+    .pc_s0_i     (pred_s0_pc_o),
+    .guess_s0_i  (guess_s0),
+    .fire_s0_i   (pred_ftq_s0_fire_o),
+    .valid_s1_i  (valid_s1_q),
+    .btb_s1_i    (btb_pred_s1_i),
+    .s1_i        (pred_ftq_s1_o),
+    .valid_s2_i  (valid_s2_q),
+    .guess_s2_i  (guess_s2_q),
+    .s2_i        (pred_ftq_s2_o),
+    .valid_s3_i  (valid_s3_q),
+    .s3_valid_i  (pred_ftq_s3_o.valid),
+    .s3_idx_i    (pred_ftq_s3_o.idx),
+    .s3_final_i  (pred_ftq_s3_o.final_pred)
+);

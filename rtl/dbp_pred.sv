@@ -1,0 +1,370 @@
+// Next-PC select and prediction stages
+
+module dbp_pred
+  import dbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic sweep_busy_i,
+
+    // Queue control
+    input restart_t ftq_pred_restart_i,
+    input logic     ftq_pred_room_i,
+    input logic     ftq_pred_room_last_i,
+    input ftq_idx_t ftq_pred_idx_i,
+
+    // Stage s0
+    output pc_t  pred_s0_pc_o,
+    output logic pred_ftq_s0_fire_o,
+
+    // Table data at s1
+    input btb_lookup_t  btb_pred_s1_i,
+    input bim_ctr_row_t bim_pred_s1_i,
+
+    // Blocks to the queue
+    output pred_s1_t pred_ftq_s1_o,
+    output pred_s2_t pred_ftq_s2_o,
+    output pred_s3_t pred_ftq_s3_o
+);
+
+  localparam int unsigned BlockPredWidth = $bits(block_pred_t);
+
+  // Ways a block can end
+  typedef enum logic [1:0] {
+    EndSlot0 = 2'd0,
+    EndSlot1 = 2'd1,
+    EndCut   = 2'd2,
+    EndChunk = 2'd3
+  } block_end_e;
+
+  localparam int unsigned NumBlockEnds = 4;
+
+  typedef logic [NumSlots-1:0] slot_mask_t;
+  typedef logic [NumBlockEnds-1:0] end_mask_t;
+
+  // History bits of the conditional slots reached, packed in slot order
+  function automatic hist_bits_t block_hist(slot_mask_t cond, slot_mask_t reached,
+                                            slot_mask_t taken);
+    slot_mask_t counted;
+    hist_bits_t hist;
+    counted      = cond & reached;
+    hist.count   = 2'(counted[0]) + 2'(counted[1]);
+    hist.bits[0] = counted[0] ? taken[0] : counted[1] & taken[1];
+    hist.bits[1] = counted[0] & counted[1] & taken[1];
+    return hist;
+  endfunction
+
+  logic restart;
+  logic override_s2;
+
+  // s0 state
+  logic valid_s0_q;
+  logic valid_s0_en;
+  logic first_s0_q;
+  logic first_s0_d;
+  pc_t pc_s0_q;
+  pc_t pc_s0_d;
+  logic pc_s0_en;
+  logic room_s0;
+  logic fire_s0;
+  logic ubtb_hit_s0;
+  block_pred_t ubtb_pred_s0;
+  pc_t fallthrough_pc_s0;
+  block_pred_t guess_s0;
+
+  // s1 state
+  logic valid_s1_q;
+  ftq_idx_t idx_s1_q;
+  pc_t start_pc_s1_q;
+  block_pred_t guess_s1_q;
+  pc_t fallthrough_pc_s1_q;
+  logic advance_s1;
+  logic [OffsetWidth:0] cut_sum_s1;
+  pc_t cut_next_pc_s1;
+  slot_mask_t bim_taken_s1;
+
+  // s2 state
+  logic valid_s2_q;
+  ftq_idx_t idx_s2_q;
+  pc_t start_pc_s2_q;
+  block_pred_t guess_s2_q;
+  btb_slot_t [NumSlots-1:0] slot_s2_q;
+  logic third_s2_q;
+  bim_ctr_row_t bim_row_s2_q;
+  slot_mask_t bim_taken_s2_q;
+  pc_t fallthrough_pc_s2_q;
+  pc_t cut_next_pc_s2_q;
+  logic advance_s2;
+  slot_mask_t slot_cond_s2;
+  slot_mask_t slot_cond_taken_s2;
+  pc_t [NumSlots-1:0] slot_target_s2;
+  slot_mask_t slot_taken_s2;
+  block_pred_t [NumBlockEnds-1:0] end_pred_s2;
+  end_mask_t end_mismatch_s2;
+  end_mask_t end_sel_s2;
+  block_pred_t pred_s2;
+  final_pred_t final_s2;
+  ftq_meta_t meta_s2;
+
+  // s3 state
+  logic valid_s3_q;
+  ftq_idx_t idx_s3_q;
+  final_pred_t final_s3_q;
+  ftq_meta_t meta_s3_q;
+  logic advance_s3;
+
+  assign restart = ftq_pred_restart_i.valid;
+
+  // Stage s0
+
+  // Search the micro-BTB
+  dbp_ubtb u_ubtb (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .sweep_busy_i        (sweep_busy_i),
+      .pred_ubtb_s0_pc_i   (pc_s0_q),
+      .ubtb_pred_s0_hit_o  (ubtb_hit_s0),
+      .ubtb_pred_s0_pred_o (ubtb_pred_s0),
+      .pred_ubtb_s3_valid_i(advance_s3),
+      .pred_ubtb_s3_pc_i   (final_s3_q.start_pc),
+      .pred_ubtb_s3_pred_i (final_s3_q.pred)
+  );
+
+  // Guess the fall-through on a miss
+  assign fallthrough_pc_s0 = next_chunk_pc(pc_s0_q);
+
+  always_comb begin
+    guess_s0            = '0;
+    guess_s0.next_pc    = fallthrough_pc_s0;
+    guess_s0.end_offset = offset_t'(LastOffset);
+    if (ubtb_hit_s0) begin
+      guess_s0 = ubtb_pred_s0;
+    end
+  end
+
+  // Fire when the queue has room, one entry less for a restarted block
+  assign room_s0 = ftq_pred_room_i | (first_s0_q & ftq_pred_room_last_i);
+
+  // Hold s0 while the tables are swept so that no block reads a partly cleared table.
+  assign fire_s0 = valid_s0_q & room_s0 & ~restart & ~override_s2 & ~sweep_busy_i;
+
+  // Next-PC mux
+  always_comb begin
+    if (restart) begin
+      pc_s0_d = ftq_pred_restart_i.target;
+    end else if (override_s2) begin
+      pc_s0_d = pred_s2.next_pc;
+    end else begin
+      pc_s0_d = guess_s0.next_pc;
+    end
+  end
+
+  assign pc_s0_en   = restart | override_s2 | fire_s0;
+  assign first_s0_d = restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pc_s0_q    <= '0;
+      first_s0_q <= 1'b0;
+    end else if (pc_s0_en) begin
+      pc_s0_q    <= pc_s0_d;
+      first_s0_q <= first_s0_d;
+    end
+  end
+
+  // Start predicting at the first restart
+  assign valid_s0_en = restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s0_q <= 1'b0;
+    end else if (valid_s0_en) begin
+      valid_s0_q <= 1'b1;
+    end
+  end
+
+  assign pred_s0_pc_o       = pc_s0_q;
+  assign pred_ftq_s0_fire_o = fire_s0;
+
+  // Stage s1
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s1_q <= 1'b0;
+    end else begin
+      valid_s1_q <= fire_s0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_s0) begin
+      idx_s1_q            <= ftq_pred_idx_i;
+      start_pc_s1_q       <= pc_s0_q;
+      guess_s1_q          <= guess_s0;
+      fallthrough_pc_s1_q <= fallthrough_pc_s0;
+    end
+  end
+
+  assign advance_s1 = valid_s1_q & ~restart & ~override_s2;
+
+  // Fall-through after the instruction in slot 1
+  assign cut_sum_s1 = {1'b0, btb_pred_s1_i.slot[1].offset}
+                    + (btb_pred_s1_i.slot[1].rvc ? (OffsetWidth + 1)'(1) : (OffsetWidth + 1)'(2));
+
+  always_comb begin
+    cut_next_pc_s1 = start_pc_s1_q;
+    if (cut_sum_s1[OffsetWidth]) begin
+      cut_next_pc_s1 = fallthrough_pc_s1_q;
+    end
+    cut_next_pc_s1[OffsetWidth-1:0] = cut_sum_s1[OffsetWidth-1:0];
+  end
+
+  // Pick the bimodal counters at the slot offsets
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      bim_taken_s1[slot] = bim_pred_s1_i[btb_pred_s1_i.slot[slot].offset][BimCtrWidth-1];
+    end
+  end
+
+  assign pred_ftq_s1_o.valid    = advance_s1;
+  assign pred_ftq_s1_o.idx      = idx_s1_q;
+  assign pred_ftq_s1_o.start_pc = start_pc_s1_q;
+  assign pred_ftq_s1_o.pred     = guess_s1_q;
+
+  // Stage s2
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s2_q <= 1'b0;
+    end else begin
+      valid_s2_q <= advance_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_s1) begin
+      idx_s2_q            <= idx_s1_q;
+      start_pc_s2_q       <= start_pc_s1_q;
+      guess_s2_q          <= guess_s1_q;
+      slot_s2_q           <= btb_pred_s1_i.slot;
+      third_s2_q          <= btb_pred_s1_i.third;
+      bim_row_s2_q        <= bim_pred_s1_i;
+      bim_taken_s2_q      <= bim_taken_s1;
+      fallthrough_pc_s2_q <= fallthrough_pc_s1_q;
+      cut_next_pc_s2_q    <= cut_next_pc_s1;
+    end
+  end
+
+  assign advance_s2 = valid_s2_q & ~restart;
+
+  // Slot directions and targets
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_cond_s2[slot] = slot_s2_q[slot].valid & (slot_s2_q[slot].kind == CfiCond);
+      slot_cond_taken_s2[slot] = bim_taken_s2_q[slot];
+      slot_target_s2[slot] = slot_s2_q[slot].target;
+      slot_taken_s2[slot] = slot_cond_s2[slot] ? slot_cond_taken_s2[slot] : slot_s2_q[slot].valid;
+    end
+  end
+
+  // Build the block for every way it can end
+  always_comb begin
+    end_pred_s2[EndSlot0].next_pc    = slot_target_s2[0];
+    end_pred_s2[EndSlot0].end_offset = slot_s2_q[0].offset;
+    end_pred_s2[EndSlot0].taken      = 1'b1;
+    end_pred_s2[EndSlot0].hist       = block_hist(slot_cond_s2, 2'b01, 2'b01);
+
+    end_pred_s2[EndSlot1].next_pc    = slot_target_s2[1];
+    end_pred_s2[EndSlot1].end_offset = slot_s2_q[1].offset;
+    end_pred_s2[EndSlot1].taken      = 1'b1;
+    end_pred_s2[EndSlot1].hist       = block_hist(slot_cond_s2, 2'b11, 2'b10);
+
+    end_pred_s2[EndCut].next_pc      = cut_next_pc_s2_q;
+    end_pred_s2[EndCut].end_offset   = slot_s2_q[1].offset;
+    end_pred_s2[EndCut].taken        = 1'b0;
+    end_pred_s2[EndCut].hist         = block_hist(slot_cond_s2, 2'b11, 2'b00);
+
+    end_pred_s2[EndChunk].next_pc    = fallthrough_pc_s2_q;
+    end_pred_s2[EndChunk].end_offset = offset_t'(LastOffset);
+    end_pred_s2[EndChunk].taken      = 1'b0;
+    end_pred_s2[EndChunk].hist       = block_hist(slot_cond_s2, 2'b11, 2'b00);
+  end
+
+  // Compare every candidate with the guess ahead of the direction select
+  always_comb begin
+    for (int unsigned block_end = 0; block_end < NumBlockEnds; block_end++) begin
+      end_mismatch_s2[block_end] = end_pred_s2[block_end] != guess_s2_q;
+    end
+  end
+
+  // Choose how the block ends
+  assign end_sel_s2[EndSlot0] = slot_taken_s2[0];
+  assign end_sel_s2[EndSlot1] = ~slot_taken_s2[0] & slot_taken_s2[1];
+  assign end_sel_s2[EndCut]   = ~slot_taken_s2[0] & ~slot_taken_s2[1] & third_s2_q;
+  assign end_sel_s2[EndChunk] = ~slot_taken_s2[0] & ~slot_taken_s2[1] & ~third_s2_q;
+
+  always_comb begin
+    pred_s2 = '0;
+    for (int unsigned block_end = 0; block_end < NumBlockEnds; block_end++) begin
+      pred_s2 = block_pred_t'(pred_s2
+                              | ({BlockPredWidth{end_sel_s2[block_end]}} & end_pred_s2[block_end]));
+    end
+  end
+
+  assign override_s2 = valid_s2_q & |(end_sel_s2 & end_mismatch_s2);
+
+  // Final prediction with the slots as predicted
+  always_comb begin
+    final_s2          = '0;
+    final_s2.start_pc = start_pc_s2_q;
+    final_s2.pred     = pred_s2;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (slot_s2_q[slot].valid) begin
+        final_s2.slot_valid[slot]  = 1'b1;
+        final_s2.slot_offset[slot] = slot_s2_q[slot].offset;
+        final_s2.slot_kind[slot]   = slot_s2_q[slot].kind;
+        final_s2.slot_taken[slot]  = slot_taken_s2[slot];
+      end
+    end
+  end
+
+  // Training meta as looked up
+  always_comb begin
+    meta_s2          = '0;
+    meta_s2.start_pc = start_pc_s2_q;
+    meta_s2.btb.slot = slot_s2_q;
+    meta_s2.bim.ctr  = bim_row_s2_q;
+  end
+
+  assign pred_ftq_s2_o.valid    = advance_s2;
+  assign pred_ftq_s2_o.idx      = idx_s2_q;
+  assign pred_ftq_s2_o.mismatch = override_s2;
+  assign pred_ftq_s2_o.pred     = pred_s2;
+
+  // Stage s3
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s3_q <= 1'b0;
+    end else begin
+      valid_s3_q <= advance_s2;
+    end
+  end
+
+  // A block in s3 neither writes nor trains in the cycle of a restart
+  assign advance_s3 = valid_s3_q & ~restart;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_s2) begin
+      idx_s3_q   <= idx_s2_q;
+      final_s3_q <= final_s2;
+      meta_s3_q  <= meta_s2;
+    end
+  end
+
+  assign pred_ftq_s3_o.valid      = advance_s3;
+  assign pred_ftq_s3_o.idx        = idx_s3_q;
+  assign pred_ftq_s3_o.final_pred = final_s3_q;
+  assign pred_ftq_s3_o.meta       = meta_s3_q;
+
+endmodule
