@@ -68,6 +68,151 @@ package dbp_pkg;
     CfiPopPush = 3'd6
   } cfi_kind_e;
 
+  // TAGE tagged tables
+  localparam int unsigned TageTables = 6;
+  localparam int unsigned TageRows = 512;
+  localparam int unsigned TageIdxWidth = 9;
+  localparam int unsigned TageTagMax = 13;
+  localparam int unsigned TageCtrWidth = 3;
+  localparam int unsigned TageUsefulWidth = 2;
+  localparam int unsigned TageProvWidth = 3;
+  localparam int unsigned TageAltCtrWidth = 4;
+  localparam int unsigned TageFailCtrWidth = 8;
+  localparam int unsigned TageLfsrWidth = 16;
+  localparam logic [TageLfsrWidth-1:0] TageLfsrSeed = 16'hACE1;
+  localparam logic [TageCtrWidth-1:0] TageCtrInit = 3'b111;
+  localparam logic [TageAltCtrWidth-1:0] TageAltCtrInit = 4'd8;
+
+  typedef logic [TageIdxWidth-1:0] tage_idx_t;
+  typedef logic [TageTagMax-1:0] tage_tag_t;
+  typedef logic [TageCtrWidth-1:0] tage_ctr_t;
+  typedef logic [TageProvWidth-1:0] tage_prov_t;
+
+  // History length of tagged table i, counted from 0 for T1
+  function automatic int unsigned tage_hist_len(int unsigned table_idx);
+    case (table_idx)
+      0: return 4;
+      1: return 11;
+      2: return 30;
+      3: return 84;
+      4: return 232;
+      default: return 640;
+    endcase
+  endfunction
+
+  // Tag width of tagged table i, counted from 0 for T1
+  function automatic int unsigned tage_tag_width(int unsigned table_idx);
+    return 8 + table_idx;
+  endfunction
+
+  // Global history
+  localparam int unsigned GhrLen = 1024;
+  localparam int unsigned GhrPtrWidth = 10;
+  localparam int unsigned HistOutBits = 6;
+
+  typedef logic [GhrPtrWidth-1:0] ghr_ptr_t;
+
+  // Folded histories of one table, unused upper bits zero
+  typedef struct packed {
+    logic [TageIdxWidth-1:0] idx;
+    logic [TageTagMax-1:0] tag;
+    logic [TageTagMax-2:0] tag_short;
+  } fold_t;
+
+  typedef fold_t [TageTables-1:0] folds_t;
+
+  // History snapshot taken before a block shifts
+  typedef struct packed {
+    ghr_ptr_t head;
+    folds_t folds;
+    logic [TageTables-1:0][HistOutBits-1:0] outgoing;
+  } hist_snap_t;
+
+  // Slot layout kept for the redirect restore
+  typedef struct packed {
+    logic [NumSlots-1:0] valid;
+    offset_t [NumSlots-1:0] offset;
+    logic [NumSlots-1:0] cond;
+  } slot_layout_t;
+
+  // Accepted redirect as seen by the speculative units
+  typedef struct packed {
+    logic valid;
+    ftq_idx_t idx;
+    offset_t offset;
+    cfi_kind_e kind;
+    logic taken;
+    logic rvc;
+    logic voided;
+    pc_t pc;
+  } restore_t;
+
+  // TAGE training meta
+  typedef struct packed {
+    tage_idx_t idx;
+    tage_tag_t tag;
+  } tage_row_meta_t;
+
+  typedef struct packed {
+    tage_prov_t provider;
+    tage_prov_t alt;
+    tage_ctr_t provider_ctr;
+    logic provider_taken;
+    logic alt_taken;
+    logic tage_taken;
+  } tage_slot_meta_t;
+
+  typedef struct packed {
+    tage_row_meta_t [TageTables-1:0] row;
+    tage_slot_meta_t [NumSlots-1:0] slot;
+  } tage_meta_t;
+
+  // TAGE result of one block at s2
+  typedef struct packed {
+    logic [NumSlots-1:0] taken;
+    tage_meta_t meta;
+  } tage_s2_t;
+
+  // Loop predictor
+  localparam int unsigned LoopEntries = 32;
+  localparam int unsigned LoopIdxWidth = 5;
+  localparam int unsigned LoopTagWidth = 16;
+  localparam int unsigned LoopCountWidth = 10;
+  localparam int unsigned LoopConfWidth = 2;
+  localparam int unsigned LoopAgeWidth = 3;
+
+  typedef logic [LoopIdxWidth-1:0] loop_idx_t;
+  typedef logic [LoopTagWidth-1:0] loop_tag_t;
+  typedef logic [LoopCountWidth-1:0] loop_count_t;
+
+  // Loop lookup of one slot, registered into s2
+  typedef struct packed {
+    logic hit;
+    loop_idx_t idx;
+    logic confident;
+    logic taken;
+  } loop_slot_t;
+
+  typedef loop_slot_t [NumSlots-1:0] loop_s2_t;
+
+  // Loop training meta
+  typedef struct packed {
+    logic [NumSlots-1:0] used;
+    logic [NumSlots-1:0] taken;
+  } loop_meta_t;
+
+  // Return address stack
+  localparam int unsigned RasDepth = 16;
+  localparam int unsigned RasPtrWidth = 4;
+  localparam int unsigned RasCountWidth = 5;
+
+  typedef enum logic [1:0] {
+    RasNone    = 2'd0,
+    RasPush    = 2'd1,
+    RasPop     = 2'd2,
+    RasPopPush = 2'd3
+  } ras_op_e;
+
   // Global history bits of one block, first slot in bit 0
   typedef struct packed {
     logic [1:0] count;
@@ -160,6 +305,8 @@ package dbp_pkg;
     pc_t start_pc;
     btb_meta_t btb;
     bim_meta_t bim;
+    tage_meta_t tage;
+    loop_meta_t loop;
   } ftq_meta_t;
 
   localparam int unsigned FtqMetaWidth = $bits(ftq_meta_t);
@@ -185,7 +332,7 @@ package dbp_pkg;
   typedef struct packed {
     logic valid;
     ftq_idx_t idx;
-    logic override;
+    logic mismatch;
     block_pred_t pred;
   } pred_s2_t;
 
@@ -212,17 +359,15 @@ package dbp_pkg;
     ftq_meta_t meta;
   } update_t;
 
-  // Dropped redirect or commit
-  typedef enum logic [1:0] {
-    ErrNone         = 2'd0,
-    ErrRedirectIdx  = 2'd1,
-    ErrCommitIdx    = 2'd2
-  } err_kind_e;
-
+  // Dropped redirect or commit, one report for each port
   typedef struct packed {
     logic valid;
-    err_kind_e kind;
     ftq_idx_t idx;
+  } err_report_t;
+
+  typedef struct packed {
+    err_report_t redirect;
+    err_report_t commit;
   } err_event_t;
 
   // Observation points for the testbench
@@ -240,6 +385,9 @@ package dbp_pkg;
     logic sweep_busy;
     err_event_t err;
   } trace_t;
+
+  // Hashes use only part of the address
+  /* verilator lint_off UNUSEDSIGNAL */
 
   // BTB set and tag of a chunk
   function automatic btb_set_t btb_set(pc_t pc);
@@ -265,5 +413,7 @@ package dbp_pkg;
   function automatic pc_t next_chunk_pc(pc_t pc);
     return {pc[PcWidth-1:OffsetWidth] + chunk_t'(1), offset_t'(0)};
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -171,7 +171,7 @@ module dbp_top
     trace = '0;
     trace.s0_fire     = pred_ftq_s0_fire;
     trace.s0_idx      = ftq_pred_idx;
-    trace.s2_override = pred_ftq_s2.valid & pred_ftq_s2.override;
+    trace.s2_override = pred_ftq_s2.valid & pred_ftq_s2.mismatch;
     trace.s3_valid    = pred_ftq_s3.valid;
     trace.s3_idx      = pred_ftq_s3.idx;
     trace.s3_final    = pred_ftq_s3.final_pred;

@@ -1,0 +1,555 @@
+// Fetch target queue
+
+module dbp_ftq
+  import dbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic sweep_busy_i,
+
+    // Fetch requests
+    output logic       bpu_ifu_req_valid_o,
+    input  logic       ifu_bpu_req_ready_i,
+    output fetch_req_t bpu_ifu_req_o,
+
+    // Fetch flush
+    output logic     bpu_ifu_flush_valid_o,
+    output ftq_idx_t bpu_ifu_flush_idx_o,
+
+    // Redirect from execute
+    input  logic      exu_bpu_redirect_valid_i,
+    output logic      bpu_exu_redirect_ready_o,
+    input  redirect_t exu_bpu_redirect_i,
+
+    // Commit from the reorder buffer
+    input  logic    rob_bpu_commit_valid_i,
+    output logic    bpu_rob_commit_ready_o,
+    input  commit_t rob_bpu_commit_i,
+
+    // Prediction pipeline
+    output restart_t ftq_pred_restart_o,
+    output logic     ftq_pred_room_o,
+    output logic     ftq_pred_room_last_o,
+    output ftq_idx_t ftq_pred_idx_o,
+    input  logic     pred_ftq_s0_fire_i,
+    input  pred_s1_t pred_ftq_s1_i,
+    input  pred_s2_t pred_ftq_s2_i,
+    input  pred_s3_t pred_ftq_s3_i,
+
+    // Update pipeline
+    output update_t  ftq_upd_u1_o,
+    output logic     ftq_upd_u2_valid_o,
+    output ftq_idx_t ftq_upd_u2_idx_o,
+    output logic     ftq_upd_u3_valid_o,
+    output ftq_idx_t ftq_upd_u3_idx_o,
+
+    // Dropped redirects and commits
+    output err_event_t ftq_err_o
+);
+
+  // Fields that a redirect or s2 can rewrite
+  typedef struct packed {
+    offset_t end_offset;
+    logic    taken;
+    pc_t     next_pc;
+  } block_end_t;
+
+  // Live-entry limits for s0
+  localparam ftq_ptr_t RoomLiveMax = ftq_ptr_t'(FtqDepth - 2);
+  localparam ftq_ptr_t RoomLastLiveMax = ftq_ptr_t'(FtqDepth - 1);
+
+  localparam logic [FtqMetaWidth-1:0] MetaFullMask = '1;
+
+  logic port_ready;
+
+  // Pointers
+  logic started_q;
+  logic started_en;
+  ftq_ptr_t bpu_ptr_q;
+  ftq_ptr_t bpu_ptr_d;
+  logic bpu_ptr_en;
+  ftq_ptr_t fetch_ptr_q;
+  ftq_ptr_t fetch_ptr_d;
+  logic fetch_ptr_en;
+  ftq_ptr_t commit_ptr_q;
+  ftq_ptr_t commit_ptr_d;
+  logic commit_ptr_en;
+  ftq_idx_t commit_idx;
+  ftq_idx_t fetch_idx;
+  logic queue_empty;
+  logic queue_wraps;
+  ftq_ptr_t live_count;
+  ftq_ptr_t fetch_count;
+
+  // Entry fields
+  pc_t start_pc_q[FtqDepth];
+  block_end_t block_end_q[FtqDepth];
+
+  // Commit at u0
+  logic commit_fire;
+  logic commit_legal_u0;
+  logic commit_drop;
+
+  // Redirect
+  logic redirect_fire;
+  logic redirect_start;
+  ftq_idx_t redirect_idx;
+  logic redirect_from_commit;
+  logic redirect_before_bpu;
+  logic redirect_in_queue;
+  logic redirect_live;
+  logic redirect_legal;
+  logic redirect_drop;
+  logic redirect_replay;
+  offset_t redirect_start_offset;
+  logic redirect_void;
+  ftq_ptr_t redirect_ptr;
+  ftq_ptr_t redirect_next_ptr;
+  ftq_ptr_t redirect_bpu_ptr;
+  block_end_t redirect_block_end;
+  logic restart;
+
+  // Override at s2
+  logic override_s2;
+  ftq_idx_t override_age_s2;
+  ftq_ptr_t override_ptr_s2;
+  logic override_fetch_past_s2;
+
+  // Blocks in s1 and s2
+  logic busy_s1_q;
+  ftq_idx_t idx_s1_q;
+  block_end_t block_end_s1;
+  logic busy_s2_q;
+  logic busy_s2_d;
+  ftq_idx_t idx_s2_q;
+  block_end_t block_end_s2;
+
+  // Entry rewrite by a redirect
+  logic rewrite_valid_q;
+  logic rewrite_valid_d;
+  ftq_idx_t rewrite_idx_q;
+  block_end_t rewrite_block_end_q;
+  logic rewrite_commit_hit;
+  offset_t end_offset_u0;
+
+  // Fetch request
+  logic req_valid;
+  logic req_bypass;
+  logic req_fire;
+
+  // Flush
+  logic redirect_youngest;
+  logic flush_valid_q;
+  logic flush_valid_d;
+  ftq_idx_t flush_idx_q;
+  ftq_idx_t flush_idx_d;
+
+  // Update pipeline
+  logic valid_u1_q;
+  ftq_idx_t idx_u1_q;
+  halfword_mask_t cond_mask_u1_q;
+  cfi_t taken_cfi_u1_q;
+  offset_t end_offset_u1_q;
+  ftq_meta_t meta_u1;
+  logic valid_u2_q;
+  ftq_idx_t idx_u2_q;
+  logic valid_u3_q;
+  ftq_idx_t idx_u3_q;
+
+  // Both ports take transfers once reset and the sweep are over
+  assign port_ready = rst_ni & ~sweep_busy_i;
+
+  assign bpu_exu_redirect_ready_o = port_ready;
+  assign bpu_rob_commit_ready_o = port_ready;
+
+  // Queue occupancy
+  assign commit_idx = commit_ptr_q[FtqIdxWidth-1:0];
+  assign fetch_idx = fetch_ptr_q[FtqIdxWidth-1:0];
+  assign queue_empty = bpu_ptr_q == commit_ptr_q;
+  assign queue_wraps = bpu_ptr_q[FtqIdxWidth] != commit_ptr_q[FtqIdxWidth];
+  assign live_count = bpu_ptr_q - commit_ptr_q;
+  assign fetch_count = fetch_ptr_q - commit_ptr_q;
+
+  // Commit legality
+
+  assign commit_fire = rob_bpu_commit_valid_i & port_ready;
+  assign commit_legal_u0 = commit_fire & ~queue_empty & (rob_bpu_commit_i.idx == commit_idx);
+  assign commit_drop = commit_fire & ~commit_legal_u0;
+
+  // Redirect legality
+
+  assign redirect_fire = exu_bpu_redirect_valid_i & port_ready;
+  assign redirect_idx = exu_bpu_redirect_i.idx;
+  assign redirect_start = redirect_fire & ~started_q;
+
+  // Compare the index with both ends of the live range rather than
+  // subtracting, which keeps the restart path short. The wrap bits tell a full
+  // queue from an empty one.
+  assign redirect_from_commit = redirect_idx >= commit_idx;
+  assign redirect_before_bpu = redirect_idx < ftq_pred_idx_o;
+  assign redirect_in_queue = queue_wraps ? redirect_from_commit | redirect_before_bpu
+                                         : redirect_from_commit & redirect_before_bpu;
+
+  // Check the live range after a commit of the same cycle has left it
+  assign redirect_live = redirect_in_queue & ~(commit_legal_u0 & (redirect_idx == commit_idx));
+  assign redirect_legal = redirect_fire & started_q & redirect_live;
+  assign redirect_drop = redirect_fire & started_q & ~redirect_live;
+
+  assign restart = redirect_start | redirect_legal;
+
+  // Hand the restart straight to the next-PC mux
+  assign ftq_pred_restart_o.valid = restart;
+  assign ftq_pred_restart_o.target = exu_bpu_redirect_i.target;
+
+  // Void a replay that leaves nothing of the entry
+  assign redirect_replay = (exu_bpu_redirect_i.kind == CfiNone) & exu_bpu_redirect_i.replay;
+  assign redirect_start_offset = start_pc_q[redirect_idx][OffsetWidth-1:0];
+  assign redirect_void         = redirect_replay
+                               & (exu_bpu_redirect_i.empty
+                                  | (exu_bpu_redirect_i.offset == redirect_start_offset));
+
+  // Place the corrected block at X, or at X + 1 when X keeps its instructions
+  assign redirect_ptr = {commit_ptr_q[FtqIdxWidth] ^ ~redirect_from_commit, redirect_idx};
+  assign redirect_next_ptr = redirect_ptr + ftq_ptr_t'(1);
+  assign redirect_bpu_ptr = redirect_void ? redirect_ptr : redirect_next_ptr;
+
+  // End X at the redirecting instruction, before it for a replay
+  always_comb begin
+    redirect_block_end            = '0;
+    redirect_block_end.end_offset = exu_bpu_redirect_i.offset;
+    redirect_block_end.taken      = (exu_bpu_redirect_i.kind != CfiNone) & exu_bpu_redirect_i.taken;
+    redirect_block_end.next_pc    = exu_bpu_redirect_i.target;
+    if (redirect_replay) begin
+      redirect_block_end.end_offset = exu_bpu_redirect_i.offset - offset_t'(1);
+    end
+  end
+
+  // Override at s2
+
+  assign override_s2 = pred_ftq_s2_i.valid & pred_ftq_s2_i.mismatch;
+  assign override_age_s2 = pred_ftq_s2_i.idx - commit_idx;
+  assign override_ptr_s2 = commit_ptr_q + ftq_ptr_t'(override_age_s2);
+
+  // Compare against the fetch pointer after this cycle's request
+  assign override_fetch_past_s2 = req_fire ? (fetch_count >= ftq_ptr_t'(override_age_s2))
+                                           : (fetch_count > ftq_ptr_t'(override_age_s2));
+
+  // Reservation at s0
+
+  assign ftq_pred_idx_o = bpu_ptr_q[FtqIdxWidth-1:0];
+
+  assign ftq_pred_room_o = live_count <= RoomLiveMax;
+  assign ftq_pred_room_last_o = live_count <= RoomLastLiveMax;
+
+  // Write the blocks in s1 and s2 even when they are squashed in this cycle.
+  // This keeps the late squash off the entry enables, and the rollback of the
+  // same cycle frees those entries. The entries come from the queue's own
+  // reservations, because a squashed stage may present any index.
+  assign busy_s2_d = busy_s1_q & ~restart & ~override_s2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_s1_q <= 1'b0;
+      busy_s2_q <= 1'b0;
+    end else begin
+      busy_s1_q <= pred_ftq_s0_fire_i;
+      busy_s2_q <= busy_s2_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pred_ftq_s0_fire_i) begin
+      idx_s1_q <= ftq_pred_idx_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (busy_s2_d) begin
+      idx_s2_q <= idx_s1_q;
+    end
+  end
+
+  assign block_end_s1.end_offset = pred_ftq_s1_i.pred.end_offset;
+  assign block_end_s1.taken = pred_ftq_s1_i.pred.taken;
+  assign block_end_s1.next_pc = pred_ftq_s1_i.pred.next_pc;
+
+  assign block_end_s2.end_offset = pred_ftq_s2_i.pred.end_offset;
+  assign block_end_s2.taken = pred_ftq_s2_i.pred.taken;
+  assign block_end_s2.next_pc = pred_ftq_s2_i.pred.next_pc;
+
+  // Rewrite the redirected entry in the next cycle, off the restart path.
+  // Nothing reads it then but a commit, which takes the pending end offset. A
+  // voided entry is rewritten too, since its corrected block writes it again
+  // at s1 before anything reads it.
+  assign rewrite_valid_d = redirect_legal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rewrite_valid_q <= 1'b0;
+    end else begin
+      rewrite_valid_q <= rewrite_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rewrite_valid_d) begin
+      rewrite_idx_q       <= redirect_idx;
+      rewrite_block_end_q <= redirect_block_end;
+    end
+  end
+
+  // Entry fields
+
+  for (genvar entry = 0; entry < FtqDepth; entry++) begin : g_entry
+    logic s1_write;
+    logic s2_write;
+    logic redirect_write;
+    logic block_end_en;
+    block_end_t block_end_d;
+
+    assign s1_write = busy_s1_q & (idx_s1_q == ftq_idx_t'(entry));
+    assign s2_write = busy_s2_q & (idx_s2_q == ftq_idx_t'(entry));
+    assign redirect_write = rewrite_valid_q & (rewrite_idx_q == ftq_idx_t'(entry));
+    assign block_end_en = s1_write | s2_write | redirect_write;
+
+    always_comb begin
+      block_end_d = block_end_s1;
+      if (redirect_write) begin
+        block_end_d = rewrite_block_end_q;
+      end else if (s2_write) begin
+        block_end_d = block_end_s2;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (s1_write) begin
+        start_pc_q[entry] <= pred_ftq_s1_i.start_pc;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (block_end_en) begin
+        block_end_q[entry] <= block_end_d;
+      end
+    end
+  end
+
+  // Fetch request
+
+  // Send the entry at the fetch pointer, taking the s1 data as it is written
+  assign req_valid  = fetch_ptr_q != bpu_ptr_q;
+  assign req_bypass = busy_s1_q & (idx_s1_q == fetch_idx);
+  assign req_fire   = req_valid & ifu_bpu_req_ready_i;
+
+  always_comb begin
+    bpu_ifu_req_o.idx = fetch_idx;
+    if (req_bypass) begin
+      bpu_ifu_req_o.start_pc   = pred_ftq_s1_i.start_pc;
+      bpu_ifu_req_o.end_offset = block_end_s1.end_offset;
+      bpu_ifu_req_o.taken      = block_end_s1.taken;
+      bpu_ifu_req_o.next_pc    = block_end_s1.next_pc;
+    end else begin
+      bpu_ifu_req_o.start_pc   = start_pc_q[fetch_idx];
+      bpu_ifu_req_o.end_offset = block_end_q[fetch_idx].end_offset;
+      bpu_ifu_req_o.taken      = block_end_q[fetch_idx].taken;
+      bpu_ifu_req_o.next_pc    = block_end_q[fetch_idx].next_pc;
+    end
+  end
+
+  assign bpu_ifu_req_valid_o = req_valid;
+
+  // Pointer updates
+
+  // Move the BPU pointer, the redirect first, then the override, then s0
+  always_comb begin
+    bpu_ptr_d = bpu_ptr_q + ftq_ptr_t'(1);
+    if (redirect_start) begin
+      bpu_ptr_d = '0;
+    end else if (redirect_legal) begin
+      bpu_ptr_d = redirect_bpu_ptr;
+    end else if (override_s2) begin
+      bpu_ptr_d = override_ptr_s2 + ftq_ptr_t'(1);
+    end
+  end
+
+  assign bpu_ptr_en = restart | override_s2 | pred_ftq_s0_fire_i;
+
+  always_comb begin
+    fetch_ptr_d = fetch_ptr_q + ftq_ptr_t'(req_fire);
+    if (redirect_start) begin
+      fetch_ptr_d = '0;
+    end else if (redirect_legal) begin
+      fetch_ptr_d = redirect_bpu_ptr;
+    end else if (override_s2 && override_fetch_past_s2) begin
+      fetch_ptr_d = override_ptr_s2;
+    end
+  end
+
+  assign fetch_ptr_en = restart | override_s2 | req_fire;
+
+  // Retire one entry per legal commit
+  assign commit_ptr_d = redirect_start ? '0 : commit_ptr_q + ftq_ptr_t'(1);
+  assign commit_ptr_en = redirect_start | commit_legal_u0;
+
+  assign started_en = redirect_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (started_en) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bpu_ptr_q <= '0;
+    end else if (bpu_ptr_en) begin
+      bpu_ptr_q <= bpu_ptr_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_ptr_q <= '0;
+    end else if (fetch_ptr_en) begin
+      fetch_ptr_q <= fetch_ptr_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_ptr_q <= '0;
+    end else if (commit_ptr_en) begin
+      commit_ptr_q <= commit_ptr_d;
+    end
+  end
+
+  // Flush
+
+  // Flush fetch from the first void entry in the next cycle. A redirect that
+  // keeps the youngest entry voids nothing and sends no flush, because X + 1
+  // would name the oldest entry of a full queue.
+  assign redirect_youngest = ~redirect_void & (redirect_idx + ftq_idx_t'(1) == ftq_pred_idx_o);
+  assign flush_valid_d = (redirect_legal & ~redirect_youngest) | override_s2;
+  assign flush_idx_d = redirect_legal ? redirect_bpu_ptr[FtqIdxWidth-1:0] : pred_ftq_s2_i.idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_valid_q <= 1'b0;
+    end else begin
+      flush_valid_q <= flush_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_idx_q <= '0;
+    end else if (flush_valid_d) begin
+      flush_idx_q <= flush_idx_d;
+    end
+  end
+
+  assign bpu_ifu_flush_valid_o = flush_valid_q;
+  assign bpu_ifu_flush_idx_o   = flush_idx_q;
+
+  // Error events
+
+  assign ftq_err_o.redirect.valid = redirect_drop;
+  assign ftq_err_o.redirect.idx   = redirect_idx;
+  assign ftq_err_o.commit.valid   = commit_drop;
+  assign ftq_err_o.commit.idx     = rob_bpu_commit_i.idx;
+
+  // Training meta
+
+  // Write the meta at s3 and read it for the commit at u0
+  dbp_ram_1r1w #(
+      .Depth(FtqDepth),
+      .Width(FtqMetaWidth)
+  ) u_meta_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (commit_legal_u0),
+      .rd_addr_i(commit_idx),
+      .rd_data_o(meta_u1),
+      .wr_en_i  (pred_ftq_s3_i.valid),
+      .wr_addr_i(pred_ftq_s3_i.idx),
+      .wr_data_i(pred_ftq_s3_i.meta),
+      .wr_mask_i(MetaFullMask)
+  );
+
+  // Update pipeline
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_u1_q <= 1'b0;
+      valid_u2_q <= 1'b0;
+      valid_u3_q <= 1'b0;
+    end else begin
+      valid_u1_q <= commit_legal_u0;
+      valid_u2_q <= valid_u1_q;
+      valid_u3_q <= valid_u2_q;
+    end
+  end
+
+  // Take the end offset of a redirect still being written
+  assign rewrite_commit_hit = rewrite_valid_q & (rewrite_idx_q == commit_idx);
+  assign end_offset_u0 = rewrite_commit_hit ? rewrite_block_end_q.end_offset
+                                            : block_end_q[commit_idx].end_offset;
+
+  // Latch the commit with the entry's end offset at u0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_u1_q <= '0;
+    end else if (commit_legal_u0) begin
+      idx_u1_q <= commit_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_legal_u0) begin
+      cond_mask_u1_q  <= rob_bpu_commit_i.cond_mask;
+      taken_cfi_u1_q  <= rob_bpu_commit_i.taken_cfi;
+      end_offset_u1_q <= end_offset_u0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_u2_q <= '0;
+      idx_u3_q <= '0;
+    end else begin
+      if (valid_u1_q) begin
+        idx_u2_q <= idx_u1_q;
+      end
+      if (valid_u2_q) begin
+        idx_u3_q <= idx_u2_q;
+      end
+    end
+  end
+
+  assign ftq_upd_u1_o.valid      = valid_u1_q;
+  assign ftq_upd_u1_o.idx        = idx_u1_q;
+  assign ftq_upd_u1_o.cond_mask  = cond_mask_u1_q;
+  assign ftq_upd_u1_o.taken_cfi  = taken_cfi_u1_q;
+  assign ftq_upd_u1_o.end_offset = end_offset_u1_q;
+  assign ftq_upd_u1_o.meta       = meta_u1;
+
+  assign ftq_upd_u2_valid_o      = valid_u2_q;
+  assign ftq_upd_u2_idx_o        = idx_u2_q;
+  assign ftq_upd_u3_valid_o      = valid_u3_q;
+  assign ftq_upd_u3_idx_o        = idx_u3_q;
+
+  // The queue tracks the s1 and s2 blocks from its own reservations, the
+  // history bits are not stored, and rvc does not change a redirected entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_inputs = ^{pred_ftq_s1_i.valid,
+                           pred_ftq_s1_i.idx,
+                           pred_ftq_s1_i.pred.hist,
+                           pred_ftq_s2_i.valid,
+                           pred_ftq_s2_i.pred.hist,
+                           pred_ftq_s3_i.final_pred,
+                           exu_bpu_redirect_i.rvc};
+
+endmodule
