@@ -272,7 +272,11 @@ the flush is not voided. The fetch unit must accept a flush in any cycle.
 A flush is sent in the cycle after every override and every accepted
 redirect other than the start. For an override of entry *i* it names *i*,
 whether or not *i* had been sent. For a redirect of entry *X* it names *X*
-when the redirect voids *X*, and *X* + 1 otherwise.
+when the redirect voids *X*, and *X* + 1 otherwise. A redirect that
+neither voids *X* nor frees a younger entry sends no flush, because no
+request beyond *X* exists. This keeps the flush index unambiguous when
+all 64 entries are live, where *X* + 1 would be the index of the oldest
+entry.
 
 Redirect
 --------
@@ -319,7 +323,9 @@ is in stage s0 in the cycle after the redirect is taken, and its fetch
 request is valid two cycles after it (cycle *t* + 2 for a redirect taken in
 *t*) when the fetch unit is ready.
 
-The predictor keeps one queue entry free for a corrected block. The single
+The predictor keeps one queue entry free for a corrected block. Free
+entries are counted from the pointers at the start of a cycle, so a commit
+taken in a cycle frees its entry for s0 from the next cycle on. The single
 exception is a redirect of the block that took that last entry, before any
 commit frees one: its corrected block waits in s0 until a commit is taken,
 and its request leaves two cycles after that commit.
@@ -346,8 +352,10 @@ Errors
 ------
 
 A dropped redirect or commit changes no state of the queue or the tables.
-It raises an error event (kind and offending index), which the register
-unit keeps as a sticky error. Until the register unit is built the event
+It raises an error event with the offending index in the cycle it is
+dropped, which the register unit keeps as a sticky error. Redirect and
+commit errors are separate events, so a redirect and a commit dropped in
+the same cycle raise both. Until the register unit is built the event
 is visible only to the testbench, through the observation points of
 :doc:`prediction`.
 

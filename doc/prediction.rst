@@ -33,7 +33,8 @@ Prediction pipeline
        FTQ, and the micro-BTB learns the final block.
 
 s0 fires only while at least two FTQ entries are free, or one for the
-first block after a redirect, and nothing after s0 stalls. The next-PC mux
+first block after a redirect, and never while the initialization sweep
+runs. Nothing after s0 stalls. The next-PC mux
 takes, in priority order, an accepted redirect, the s2 override, the
 micro-BTB hit, and the fall-through to the next chunk.
 
@@ -145,16 +146,19 @@ Main BTB
 ~~~~~~~~
 
 The BTB keeps in flops, beside its memories, a valid bit per way, a 3-bit
-tree pseudo-LRU per set, and an allocation buffer of the four most recent
-allocations (set, tag, offset and way). With set and tag taken from the
+tree pseudo-LRU per set, and an allocation buffer of four positions, each
+empty or holding a record of a recent allocation (set, tag, offset and
+way). A push shifts every position by one, puts the new record in the
+first, and drops the last position whether or not it holds a record. A
+dropped record leaves its position empty. With set and tag taken from the
 entry's start PC, a commit does the following in order.
 
 1. *Invalidate.* A valid slot whose offset is at or below the end offset
    is confirmed when it is a conditional slot whose ``cond_mask`` bit is
    set, or when ``taken_cfi`` is valid at its offset. An unconfirmed slot's
    way is invalidated, and buffer records of that set and way are dropped.
-2. *Update a hit.* When ``taken_cfi`` is valid and a slot (the lowest) has
-   its offset, that slot's way is rewritten with the committed kind, RVC
+2. *Update a hit.* When ``taken_cfi`` is valid and a valid slot (the
+   lowest) has its offset, that slot's way is rewritten with the committed kind, RVC
    flag and target if any of them differs from the slot's.
 3. *Update a recent allocation.* Otherwise, when a buffer record matches
    the set, tag and offset, its way is rewritten.
@@ -163,8 +167,10 @@ entry's start PC, a commit does the following in order.
    set and way are dropped, and the new record is pushed as the newest,
    dropping the oldest of four.
 
-Steps 2 to 4 touch the pseudo-LRU with the way used, whether written or
-not. A rewrite keeps the record that names it. A way is written whole:
+Steps 2 to 4 run only when ``taken_cfi`` is valid, and touch the
+pseudo-LRU with the way used, whether written or not. At most one buffer
+record can match in step 3. An invalidation clears only the valid bit of
+the way. A rewrite keeps the record that names it. A way is written whole:
 valid, tag, offset, kind, RVC flag and target.
 
 The pseudo-LRU victim is way ``{0, b1}`` when ``b0`` is 0 and ``{1, b2}``

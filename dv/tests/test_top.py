@@ -1,0 +1,148 @@
+# Top-level tests on Verilator
+
+import fcntl
+import hashlib
+import subprocess
+import sys
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+TOP_DIR = Path(__file__).resolve().parent / "top"
+BUILD_DIR = ROOT / "build" / "vtop"
+SIM_LIST = ROOT / "dv" / "sim.f"
+WRAPPER = ROOT / "dv" / "tb" / "dbp_tb.sv"
+TOPLEVEL = "dbp_tb"
+
+# Lint has its own target, so warnings do not stop the simulation build.
+# Unique X values let +verilator+rand+reset+2 start every flop and memory
+# from random contents.
+BUILD_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O3",
+    "--output-split",
+    "3000",
+    "-CFLAGS",
+    "-O2",
+]
+
+for path in (TOP_DIR, ROOT / "dv"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+305"]
+
+# Test, program, cycles, seed, plusargs and cover points the run must hit
+CASES = [
+    ("stream", "random:11", 25000, 101, [], []),
+    ("stream", "random:12", 25000, 102, [], []),
+    ("stream", "random:13", 25000, 103, [], []),
+    ("stream", "random:14", 25000, 104, [], []),
+    ("stream", "random:25", 15000, 305, RANDOM_INIT, []),
+    ("directed", "tight_loop", 6000, 201, [], []),
+    ("directed", "nested_loops", 12000, 202, [], ["redirect_kind_cond"]),
+    ("directed", "recursion", 12000, 203, [], ["redirect_kind_ret", "redirect_kind_call"]),
+    ("directed", "triples", 12000, 204, [], ["two_history_bits"]),
+    ("directed", "periodic", 12000, 205, [], ["redirect_not_taken"]),
+    ("directed", "straddle", 8000, 206, [], ["straddle_start"]),
+    ("directed", "alias", 8000, 207, [], ["redirect_split_end", "redirect_kind_none", "btb_invalidate"]),
+    ("directed", "indirect", 10000, 208, [], ["redirect_kind_ijump", "redirect_kind_pop_push", "btb_hit_rewrite"]),
+    ("directed", "two_slots", 8000, 209, [], ["cut_block", "slot1_taken", "btb_alloc_victim"]),
+    ("directed", "buffer_gap", 12000, 210, [], ["btb_buffer_gap_decides", "long_stall"]),
+    ("illegal", "random:21", 15000, 301, [], []),
+    ("queue_full", "tight_loop", 10000, 302, [], ["redirect_waits_for_commit"]),
+    ("queue_full", "random:22", 15000, 306, [], []),
+    ("back_to_back", "random:23", 15000, 303, [], []),
+    ("reset_traffic", "random:24", 16000, 304, [], []),
+    ("targets", "tight_loop", 4000, 401, [], []),
+    ("targets", "random:26", 10000, 402, [], []),
+    ("register_port", "tight_loop", 0, 501, [], []),
+]
+
+
+def case_id(case):
+    test, program, _, seed, plusargs, _ = case
+    suffix = "-randinit" if plusargs else ""
+    return f"{test}-{program.replace(':', '')}-{seed}{suffix}"
+
+
+def list_sources(file_list, seen=None):
+    """Every file a Verilator file list names, nested lists included."""
+    seen = seen if seen is not None else []
+    for raw in file_list.read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            list_sources(ROOT / line[3:].strip(), seen)
+        elif not line.startswith(("-", "+")):
+            seen.append(ROOT / line)
+    return seen
+
+
+def build_stamp():
+    """Hash of the tool versions, options and every source file."""
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout
+    digest = hashlib.sha256(" ".join(BUILD_ARGS + [version, cocotb.__version__]).encode())
+    for path in list_sources(SIM_LIST) + [WRAPPER]:
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+@pytest.fixture(scope="session")
+def top_build():
+    """Build the simulator once, whichever worker gets here first."""
+    if not SIM_LIST.exists():
+        pytest.fail(f"simulation file list {SIM_LIST} is missing")
+    BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    with open(BUILD_DIR / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = build_stamp()
+        stamp_file = BUILD_DIR / "build.stamp"
+        binary = BUILD_DIR / TOPLEVEL
+        if not (binary.exists() and stamp_file.exists() and stamp_file.read_text() == stamp):
+            runner.build(
+                sources=[WRAPPER],
+                build_args=["-f", str(SIM_LIST)] + BUILD_ARGS,
+                hdl_toplevel=TOPLEVEL,
+                build_dir=BUILD_DIR,
+                cwd=ROOT,
+                timescale=("1ns", "1ps"),
+            )
+            stamp_file.write_text(stamp)
+    return runner
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+def test_top(top_build, case):
+    test, program, cycles, seed, plusargs, cover = case
+    run_dir = BUILD_DIR / "runs" / case_id(case)
+    top_build.test(
+        test_module="top_cases",
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=test,
+        seed=seed,
+        build_dir=BUILD_DIR,
+        test_dir=run_dir,
+        plusargs=plusargs,
+        extra_env={
+            "TOP_PROGRAM": program,
+            "TOP_CYCLES": str(cycles),
+            "TOP_SEED": str(seed),
+            "TOP_REQUIRE": ",".join(cover),
+        },
+        timescale=("1ns", "1ps"),
+    )

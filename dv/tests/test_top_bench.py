@@ -1,0 +1,184 @@
+# Top-level bench parts that run without the simulator
+
+import random
+import sys
+from pathlib import Path
+
+import pytest
+
+HERE = Path(__file__).resolve().parent
+for path in (HERE / "top", HERE.parent):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+from model import CfiKind, make_pc, next_chunk_pc  # noqa: E402
+from top_backend import FIXED, GOOD, WRONG, Backend, Knobs  # noqa: E402
+from top_program import Program, ProgramError, TruePath, random_program  # noqa: E402
+from top_signals import Request  # noqa: E402
+
+BASE = 0x80000000 >> 1
+
+
+def parse(text):
+    return Program.parse(".org 0x80000000\n" + text)
+
+
+# Programs
+
+def test_layout_and_labels():
+    program = parse("main: alu\n c.alu 2\nnext: br main loop=3\n.at 15\nlast: alu\n j main\n")
+    assert program.labels["main"] == BASE
+    assert program.labels["next"] == BASE + 4
+    inst = program.insts[BASE + 4]
+    assert inst.kind == CfiKind.COND and inst.size == 4 and inst.targets == [BASE]
+    assert program.insts[BASE + 15].size == 4
+    assert program.insts[BASE + 17].kind == CfiKind.JUMP
+
+
+def test_bad_programs_are_refused():
+    with pytest.raises(ProgramError):
+        parse("j nowhere\n")
+    with pytest.raises(ProgramError):
+        parse("alu\n.org 0x80000002\nalu\n")
+    with pytest.raises(ProgramError):
+        parse("br main sometimes\n")
+
+
+def run_pattern(pattern, count):
+    program = parse(f"main: br main {pattern}\n j main\n")
+    path = TruePath(program, 1)
+    outcomes = [path[i].taken for i in range(2 * count) if path[i].kind == CfiKind.COND]
+    return "".join("T" if taken else "N" for taken in outcomes[:count])
+
+
+def test_branch_patterns():
+    assert run_pattern("loop=3", 7) == "TTNTTNT"
+    assert run_pattern("exit=3", 7) == "NNTNNTN"
+    assert run_pattern("period=TNN", 6) == "TNNTNN"
+
+
+def test_correlated_branch():
+    program = parse(
+        "main:\na: br a_end period=TTNN\na_end:\nb: br b_end period=TNTN\nb_end:\n"
+        "c: br c_end corr=a^b\nc_end:\n j main\n"
+    )
+    path = TruePath(program, 1)
+    outcomes = {}
+    for position in range(40):
+        inst = path[position]
+        if inst.kind == CfiKind.COND:
+            outcomes.setdefault(inst.pc, []).append(inst.taken)
+    a, b, c = (outcomes[pc] for pc in sorted(outcomes))
+    assert c == [x ^ y for x, y in zip(a, b)]
+
+
+def test_calls_returns_and_pop_push():
+    program = parse(
+        "main: call co\n alu\n poppush\n c.alu\n j main\n"
+        ".org 0x80000100\nco: c.alu\n c.poppush\n alu\n ret\n"
+    )
+    path = TruePath(program, 1)
+    pcs = [path[i].pc for i in range(9)]
+    co = BASE + 0x80
+    assert pcs == [BASE, co, co + 1, BASE + 2, BASE + 4, co + 2, co + 4, BASE + 6, BASE + 7]
+
+
+@pytest.mark.parametrize("seed", range(5))
+def test_random_programs_run(seed):
+    path = TruePath(random_program(seed), seed)
+    for position in range(20000):
+        path[position]
+
+
+# Walking fetch blocks against the true path
+
+def backend_for(text):
+    program = parse(text)
+    path = TruePath(program, 1)
+    knobs = Knobs(replay_rate=0.0, confirm_rate=0.0)
+    return Backend(random.Random(1), knobs, path), path
+
+
+def request(start, end, taken, next_pc):
+    return Request(0, start, end, taken, next_pc)
+
+
+def walk(backend, seq, req):
+    backend.receive(seq, seq, req)
+    backend.examine(seq)
+    return backend.entries[-1]
+
+
+STRAIGHT = "main: alu\n c.alu\n br far period=TN\n alu\n j main\n.org 0x80000100\nfar: j main\n"
+
+
+def test_correct_block_is_good():
+    backend, _ = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80))
+    assert entry.state == GOOD
+    assert (entry.start_position, entry.end_position) == (0, 3)
+    commit = backend.commit_payload(entry)
+    assert commit.cond_mask == 1 << 3
+    assert commit.taken_cfi.valid and commit.taken_cfi.offset == 3 and commit.taken_cfi.target == BASE + 0x80
+
+
+def test_missed_taken_branch_redirects():
+    backend, _ = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 15, False, next_chunk_pc(BASE)))
+    assert entry.state == WRONG
+    plan = entry.plans[0]
+    assert (plan.redirect.offset, plan.redirect.kind, plan.redirect.taken) == (3, CfiKind.COND, True)
+    assert plan.redirect.target == BASE + 0x80
+    assert plan.due >= entry.first_cycle + 4
+
+
+def test_predicted_taken_non_branch_redirects_as_none():
+    backend, _ = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 2, True, BASE + 0x40))
+    plan = entry.plans[0]
+    assert plan.reason == "not_taken"
+    assert (plan.redirect.offset, plan.redirect.kind, plan.redirect.replay) == (2, CfiKind.NONE, False)
+    assert plan.redirect.target == BASE + 3 and plan.redirect.rvc
+
+
+def test_end_inside_an_instruction_redirects():
+    backend, _ = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 1, True, BASE + 0x40))
+    plan = entry.plans[0]
+    assert plan.reason == "split_end"
+    assert (plan.redirect.offset, plan.redirect.kind, plan.redirect.target) == (0, CfiKind.NONE, BASE + 2)
+
+
+def test_wrong_target_redirects():
+    backend, _ = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x90))
+    assert entry.plans[0].reason == "target"
+
+
+def test_straddling_instruction_and_next_block():
+    backend, _ = backend_for("main: .at 15\n alu\n c.alu\n j main\n")
+    first = walk(backend, 0, request(BASE, 15, False, next_chunk_pc(BASE)))
+    assert first.state == GOOD
+    second = walk(backend, 1, request(next_chunk_pc(BASE), 2, True, BASE))
+    assert second.state == GOOD and second.straddle_start
+
+
+def test_replay_rules():
+    backend, path = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80))
+    backend._plan_replay(entry, 0, 10)
+    backend._plan_replay(entry, 2, 10, allow_empty=False)
+    void, partial = entry.plans
+    assert void.voids and void.redirect.empty and void.redirect.target == path[0].pc
+    assert not partial.voids and partial.redirect.offset == 3 and partial.end_position == 2
+
+    backend.redirect_taken(10, entry, partial)
+    assert entry.state == FIXED and entry.end_position == 2
+    commit = backend.commit_payload(entry)
+    assert commit.cond_mask == 0 and not commit.taken_cfi.valid
+
+
+def test_start_must_match_true_path():
+    backend, _ = backend_for(STRAIGHT)
+    with pytest.raises(AssertionError):
+        walk(backend, 0, request(make_pc(BASE >> 4, 2), 3, True, BASE + 0x80))

@@ -1,0 +1,641 @@
+# Cycle checks, stimulus and measurements of the top level
+
+from collections import Counter
+from dataclasses import dataclass
+
+from model import (
+    FTQ_DEPTH,
+    FTQ_IDX_MASK,
+    LAST_OFFSET,
+    SWEEP_ROWS,
+    BlockPred,
+    CfiKind,
+    Commit,
+    ErrKind,
+    Redirect,
+    TakenCfi,
+    next_chunk_pc,
+)
+
+from top_backend import Backend, BenchError, Fetch, Knobs, make_rng
+from top_program import TruePath
+from top_scoreboard import Mismatch, Scoreboard
+from top_signals import Drive
+
+RESET = "reset"
+SWEEP = "sweep"
+IDLE = "idle"
+RUN = "run"
+
+
+class CheckFailure(AssertionError):
+    pass
+
+
+@dataclass
+class Block:
+    """A block that fired s0 and has not yet written s3."""
+
+    s0_cycle: int
+    seq: int
+    override: bool = False
+    guess: object = None
+
+
+class Bench:
+    def __init__(self, program, seed, knobs, log):
+        self.program = program
+        self.seed = seed
+        self.knobs = knobs
+        self.log = log
+        self.path = TruePath(program, seed)
+        self.fetch = Fetch(make_rng(seed, "fetch"), knobs)
+        self.backend = Backend(make_rng(seed, "backend"), knobs, self.path)
+        self.rng = make_rng(seed, "bench")
+        self.scoreboard = Scoreboard(log)
+        self.cover = Counter()
+        self.stats = Counter()
+        self.redirect_latency = []
+        self.exception_latency = []
+        self.gaps = {"taken_hit": [], "fall_through": [], "override": []}
+        self.start_with_commit = False
+        self.phase = RESET
+        self.release_cycle = None
+        self.quiet = False
+        self.debug = False
+        self.start_payload = None
+        self.start_commit = None
+        self._clear()
+
+    def _clear(self):
+        self.started = False
+        self.bpu_seq = 0
+        self.commit_seq = 0
+        self.fetch_seq = 0
+        self.first_after_redirect = False
+        self.pipeline = []
+        self.expected_flush = {}
+        self.expected_u2 = {}
+        self.expected_u3 = {}
+        self.expected_errors = []
+        self.await_request = None
+        self.await_commit = None
+        self.last_no_room = -1
+        self.last_redirect = -1
+        self.s0_by_seq = {}
+        self.micro_btb = {}
+        self.planned_redirect = None
+        self.planned_commit = None
+
+    # Reset
+
+    def reset_asserted(self, cycle):
+        self.phase = RESET
+        self._clear()
+        self.scoreboard.reset()
+        self.backend.restart()
+        self.log.info("cycle %d: reset asserted, %d blocks committed so far", cycle, self.backend.committed_blocks)
+
+    def reset_released(self, cycle):
+        self.phase = SWEEP
+        self.release_cycle = cycle
+        self.ready_cycle = cycle + 2 + SWEEP_ROWS
+        self.start_payload = self._start_redirect()
+        self.start_commit = self._illegal_commit()
+
+    def fail(self, cycle, text):
+        raise CheckFailure(f"cycle {cycle}: {text}")
+
+    # One cycle: checks on what the design did, then the inputs for the next cycle
+
+    def step(self, cycle, sample, drive):
+        try:
+            self._check(cycle, sample, drive)
+            return self._plan(cycle)
+        except (Mismatch, BenchError) as error:
+            raise CheckFailure(str(error)) from None
+
+    def _log_cycle(self, cycle, s, drive):
+        events = []
+        if s.req_valid:
+            request = s.req
+            events.append(
+                f"req{'*' if drive.req_ready else ''} {request.idx} {request.start_pc << 1:#x}"
+                f"..{request.end_offset} t{int(request.taken)} -> {request.next_pc << 1:#x}"
+            )
+        if s.flush_valid:
+            events.append(f"flush {s.flush_idx}")
+        if drive.redirect is not None:
+            events.append(f"redirect {drive.redirect}")
+        if drive.commit is not None:
+            events.append(f"commit {drive.commit}")
+        if s.s0_fire:
+            events.append(f"s0 {s.s0_idx}")
+        if s.s2_override:
+            events.append("override")
+        if s.s3_valid:
+            events.append(f"s3 {s.s3_idx} {s.s3_final.start_pc << 1:#x}")
+        if s.u2_valid:
+            events.append(f"u2 {s.u2_idx}")
+        if s.u3_valid:
+            events.append(f"u3 {s.u3_idx}")
+        for kind, idx in s.errors:
+            events.append(f"err {kind.name.lower()} {idx}")
+        if events:
+            self.log.info("cycle %d: %s", cycle, "; ".join(events))
+
+    def _check(self, cycle, s, drive):
+        if self.debug:
+            self._log_cycle(cycle, s, drive)
+        if self.phase == RESET:
+            self._check_quiet(cycle, s, "reset")
+            if s.apb_pready:
+                self.fail(cycle, "APB ready high during reset")
+            return
+        if self.phase == SWEEP:
+            self._check_quiet(cycle, s, "sweep")
+            if cycle < self.ready_cycle:
+                if s.redirect_ready or s.commit_ready:
+                    self.fail(cycle, f"ready high before the sweep ended (expected from cycle {self.ready_cycle})")
+                return
+            if not (s.redirect_ready and s.commit_ready):
+                self.fail(cycle, "ready low in the first cycle after the sweep")
+            if s.sweep_busy:
+                self.fail(cycle, "sweep still busy when ready rose")
+            self.phase = IDLE
+            self.log.info("cycle %d: sweep done, ready high", cycle)
+        if not (s.redirect_ready and s.commit_ready):
+            self.fail(cycle, "ready low outside reset and the sweep")
+        if s.sweep_busy:
+            self.fail(cycle, "sweep busy outside the initialization")
+
+        redirect = drive.redirect if s.redirect_ready else None
+        commit = drive.commit if s.commit_ready else None
+        request_taken = s.req_valid and drive.req_ready
+        start_bpu = self.bpu_seq
+        start_commit = self.commit_seq
+
+        self._check_flush(cycle, s)
+        if s.req_valid:
+            self._check_request(cycle, s.req, request_taken, start_bpu)
+        if commit is not None:
+            self._take_commit(cycle, commit, start_bpu)
+        legal_redirect = False
+        start_now = False
+        if redirect is not None:
+            if not self.started:
+                self._take_start(cycle, redirect)
+                start_now = True
+            else:
+                legal_redirect = self._take_redirect(cycle, redirect, start_bpu)
+        squash = legal_redirect or start_now
+        if s.s2_override and not squash:
+            self._take_override(cycle)
+            squash = True
+        self._check_s0(cycle, s, squash, start_bpu, start_commit)
+        self._check_s3(cycle, s, legal_redirect)
+        self._check_update(cycle, s)
+        self._check_errors(cycle, s)
+        self._check_waits(cycle, s)
+        if self.started:
+            self.stats["cycles"] += 1
+
+    def _check_quiet(self, cycle, s, phase):
+        if s.req_valid or s.flush_valid or s.s0_fire or s.s3_valid or s.u2_valid or s.u3_valid:
+            self.fail(cycle, f"activity during {phase}")
+        if phase == "reset" and (s.redirect_ready or s.commit_ready):
+            self.fail(cycle, "ready high during reset")
+
+    # Flush and fetch order
+
+    def _check_flush(self, cycle, s):
+        expected = self.expected_flush.pop(cycle, None)
+        if s.flush_valid:
+            if expected is None:
+                self.fail(cycle, f"unexpected flush of entry {s.flush_idx}")
+            if s.flush_idx != expected[1] & FTQ_IDX_MASK:
+                self.fail(cycle, f"flush names entry {s.flush_idx}, expected {expected[1] & FTQ_IDX_MASK} ({expected[0]})")
+            self.backend.flush(expected[1])
+        elif expected is not None:
+            self.fail(cycle, f"missing flush of entry {expected[1] & FTQ_IDX_MASK} ({expected[0]})")
+
+    def _check_request(self, cycle, request, taken, start_bpu):
+        if not self.started:
+            self.fail(cycle, "fetch request before the start")
+
+        # Whatever is presented must be the next entry in order, taken or not
+        seq = self.fetch_seq
+        if request.idx != seq & FTQ_IDX_MASK:
+            self.fail(cycle, f"fetch request for entry {request.idx}, expected entry {seq & FTQ_IDX_MASK} next")
+        if seq >= start_bpu:
+            self.fail(cycle, f"fetch request for entry {request.idx} before its block reached s1")
+        block = self._block_by_seq(seq)
+        if block is not None and block.guess is None and cycle - block.s0_cycle <= 2:
+            block.guess = request
+        if self.await_request is not None and seq == self.await_request[1]:
+            since, _, figures, target = self.await_request
+            if request.start_pc != target:
+                self.fail(cycle, f"corrected request starts at {request.start_pc << 1:#x}, not {target << 1:#x}")
+            figures.append(cycle - since)
+            self.await_request = None
+        if not taken:
+            return
+        self.fetch_seq += 1
+        self.stats["requests"] += 1
+        self.backend.receive(cycle, seq, request)
+
+    # Commits and redirects
+
+    def _take_commit(self, cycle, commit, start_bpu):
+        legal = self.started and self.commit_seq < start_bpu and commit.idx == self.commit_seq & FTQ_IDX_MASK
+        planned = self.planned_commit
+        if planned is not None and not legal:
+            self.fail(cycle, f"commit of entry {commit.idx} was meant to be legal")
+        if not legal:
+            self.expected_errors.append((cycle, ErrKind.COMMIT_IDX, commit.idx))
+            self.cover["illegal_commit"] += 1
+            if not self.started:
+                self.cover["commit_before_start"] += 1
+                self.start_with_commit = False
+            return
+        if planned is None:
+            self.fail(cycle, f"commit of entry {commit.idx} was meant to be dropped")
+        final = self.scoreboard.final(commit.idx)
+        self._check_final_request(cycle, planned, final)
+        self.commit_seq += 1
+        self.expected_u2[cycle + 2] = commit
+        self.expected_u3[cycle + 3] = commit.idx
+        self.backend.commit_taken(cycle, planned)
+        self.stats["commits"] += 1
+        if self.await_commit is not None:
+            self.await_request = (cycle, self.await_commit[0], self.exception_latency, self.await_commit[1])
+            self.await_commit = None
+            self.expected_request_by = cycle + 2
+
+    def _check_final_request(self, cycle, entry, final):
+        if final is None:
+            self.fail(cycle, f"entry {entry.idx} has no final prediction in the model")
+        request = entry.request
+        want = (entry.idx, final.start_pc, final.pred.end_offset, final.pred.taken, final.pred.next_pc)
+        got = (request.idx, request.start_pc, request.end_offset, request.taken, request.next_pc)
+        if want != got:
+            self.fail(
+                cycle,
+                f"last fetch request of entry {entry.idx} is not its final prediction\n"
+                f"    model (idx, start, end, taken, next) {self._request_text(want)}\n"
+                f"    seen                                 {self._request_text(got)}",
+            )
+
+    @staticmethod
+    def _request_text(fields):
+        idx, start, end, taken, next_pc = fields
+        return f"({idx}, {start << 1:#x}, {end}, {int(taken)}, {next_pc << 1:#x})"
+
+    def _take_start(self, cycle, redirect):
+        self.started = True
+        self.phase = RUN
+        self.bpu_seq = 0
+        self.commit_seq = 0
+        self.fetch_seq = 0
+        self.first_after_redirect = True
+        self.pipeline = []
+        self.scoreboard.start(redirect.target)
+        self.await_request = (cycle, 0, self.redirect_latency, redirect.target)
+        self.expected_request_by = cycle + 2
+        self.last_redirect = cycle
+        self.cover["start"] += 1
+        self.log.info("cycle %d: start at %#x", cycle, redirect.target << 1)
+
+    def _live_seq(self, idx, start_bpu):
+        for seq in range(self.commit_seq, start_bpu):
+            if seq & FTQ_IDX_MASK == idx:
+                return seq
+        return None
+
+    def _take_redirect(self, cycle, redirect, start_bpu):
+        seq = self._live_seq(redirect.idx, start_bpu)
+        planned = self.planned_redirect
+        if seq is None:
+            if planned is not None:
+                self.fail(cycle, f"redirect of entry {redirect.idx} was meant to be legal")
+            self.expected_errors.append((cycle, ErrKind.REDIRECT_IDX, redirect.idx))
+            self.cover["illegal_redirect"] += 1
+            return False
+        if planned is None:
+            self.fail(cycle, f"redirect of entry {redirect.idx} was meant to be dropped")
+        entry, plan = planned
+        self._check_final_request(cycle, entry, self.scoreboard.final(redirect.idx))
+        effect = self.scoreboard.redirect(redirect)
+        if effect.voids != plan.voids:
+            self.fail(cycle, "bench and model disagree on whether the redirect voids its entry")
+        corrected = seq if effect.voids else seq + 1
+        occupancy = start_bpu - self.commit_seq
+        if occupancy >= FTQ_DEPTH - 1:
+            self.cover["redirect_queue_full"] += 1
+        caught_up = self.fetch_seq >= corrected
+        self.bpu_seq = corrected
+        self.fetch_seq = min(self.fetch_seq, corrected)
+
+        # No request beyond an entry that was the youngest, so nothing to flush
+        if effect.voids or start_bpu > seq + 1:
+            self.expected_flush[cycle + 1] = ("redirect", corrected)
+        else:
+            self.cover["redirect_of_youngest"] += 1
+        self.pipeline = []
+        self.first_after_redirect = True
+        if self.last_redirect == cycle - 1:
+            self.cover["redirect_back_to_back"] += 1
+        self.last_redirect = cycle
+        self.await_request = None
+        self.await_commit = None
+        if corrected - self.commit_seq >= FTQ_DEPTH:
+            self.await_commit = (corrected, redirect.target)
+            self.cover["redirect_waits_for_commit"] += 1
+            if self.debug:
+                self.log.info("cycle %d: corrected entry %d waits for a commit", cycle, corrected & FTQ_IDX_MASK)
+        elif caught_up:
+            self.await_request = (cycle, corrected, self.redirect_latency, redirect.target)
+            self.expected_request_by = cycle + 2
+        self.backend.redirect_taken(cycle, entry, plan)
+        self.stats["redirects"] += 1
+        return True
+
+    def _take_override(self, cycle):
+        block = self._block_at(cycle - 2)
+        if block is None:
+            self.fail(cycle, "override with no block in s2")
+        block.override = True
+        self.bpu_seq = block.seq + 1
+        self.fetch_seq = min(self.fetch_seq, block.seq)
+        self.expected_flush[cycle + 1] = ("override", block.seq)
+        self.pipeline = [other for other in self.pipeline if other.s0_cycle <= cycle - 2]
+        self.stats["overrides"] += 1
+
+    def _block_by_seq(self, seq):
+        for block in self.pipeline:
+            if block.seq == seq:
+                return block
+        return None
+
+    def _block_at(self, s0_cycle):
+        for block in self.pipeline:
+            if block.s0_cycle == s0_cycle:
+                return block
+        return None
+
+    # Prediction pipeline
+
+    def _check_s0(self, cycle, s, squash, start_bpu, start_commit):
+        if not self.started:
+            if s.s0_fire:
+                self.fail(cycle, "s0 fired before the start")
+            return
+        if squash:
+            return
+        free = FTQ_DEPTH - (start_bpu - start_commit)
+        room = free >= 2 or (free >= 1 and self.first_after_redirect)
+        if room:
+            self.stats["room_cycles"] += 1
+        else:
+            self.last_no_room = cycle
+        if not s.s0_fire:
+            if room:
+                self.fail(cycle, f"s0 idle with {free} free entries (one block per cycle expected)")
+            return
+        if not room:
+            self.fail(cycle, f"s0 fired with {free} free entries")
+        if s.s0_idx != start_bpu & FTQ_IDX_MASK:
+            self.fail(cycle, f"s0 reserved entry {s.s0_idx}, expected {start_bpu & FTQ_IDX_MASK}")
+        self.pipeline.append(Block(cycle, start_bpu))
+        self.s0_by_seq[start_bpu] = cycle
+        self.bpu_seq = start_bpu + 1
+        self.first_after_redirect = False
+        self.stats["blocks"] += 1
+
+    def _check_s3(self, cycle, s, legal_redirect):
+        block = self._block_at(cycle - 3)
+        if block is None:
+            if s.s3_valid:
+                self.fail(cycle, f"s3 write of entry {s.s3_idx} with no block fired three cycles earlier")
+            return
+        self.pipeline.remove(block)
+        if not s.s3_valid:
+            self.fail(cycle, f"block of entry {block.seq & FTQ_IDX_MASK} did not reach s3")
+        if s.s3_idx != block.seq & FTQ_IDX_MASK:
+            self.fail(cycle, f"s3 wrote entry {s.s3_idx}, expected {block.seq & FTQ_IDX_MASK}")
+        final = self.scoreboard.s3(cycle, s.s3_idx, s.s3_final)
+        self._check_guess(cycle, block, final)
+        self._measure_gap(cycle, block, final)
+
+    def _check_guess(self, cycle, block, final):
+        """The micro-BTB guesses the last final block of a start, or the fall-through."""
+        start = final.start_pc
+        guesses = [BlockPred(next_chunk_pc(start), LAST_OFFSET, False, 0, 0)]
+        learned = [pred for written, pred in self.micro_btb.get(start, []) if written < block.s0_cycle]
+        if learned:
+            guesses.append(learned[-1])
+        self.micro_btb.setdefault(start, []).append((cycle, final.pred))
+        del self.micro_btb[start][:-4]
+
+        idx = block.seq & FTQ_IDX_MASK
+        if block.override:
+            if all(guess == final.pred for guess in guesses):
+                self.fail(cycle, f"override of entry {idx} although every possible guess equals the final block")
+        elif final.pred not in guesses:
+            self.fail(cycle, f"no override of entry {idx} although the micro-BTB cannot hold its final block")
+        if block.guess is not None:
+            seen = block.guess
+            shown = [(guess.end_offset, guess.taken, guess.next_pc) for guess in guesses]
+            if seen.start_pc != start or (seen.end_offset, seen.taken, seen.next_pc) not in shown:
+                self.fail(cycle, f"first request of entry {idx} is neither a learned block nor the fall-through")
+            self.cover["guess_seen"] += 1
+            if block.override:
+                miss = (seen.end_offset, seen.taken, seen.next_pc) == shown[0]
+                self.cover["override_after_miss" if miss else "override_after_hit"] += 1
+            wanted = (final.pred.end_offset, final.pred.taken, final.pred.next_pc)
+            if not block.override and (seen.end_offset, seen.taken, seen.next_pc) != wanted:
+                self.fail(cycle, f"first request of entry {idx} differs from its final block without an override")
+
+    def _measure_gap(self, cycle, block, final):
+        follower = self.s0_by_seq.get(block.seq + 1)
+        self.s0_by_seq.pop(block.seq, None)
+        if follower is None or follower <= block.s0_cycle:
+            return
+        if self.last_no_room > block.s0_cycle or self.last_redirect > block.s0_cycle:
+            return
+        bubbles = follower - block.s0_cycle - 1
+        if block.override:
+            self.gaps["override"].append(bubbles)
+        elif final.pred.taken:
+            self.gaps["taken_hit"].append(bubbles)
+        else:
+            self.gaps["fall_through"].append(bubbles)
+
+    # Update pipeline and errors
+
+    def _check_update(self, cycle, s):
+        commit = self.expected_u2.pop(cycle, None)
+        if s.u2_valid:
+            if commit is None:
+                self.fail(cycle, f"u2 write of entry {s.u2_idx} with no commit two cycles earlier")
+            if s.u2_idx != commit.idx:
+                self.fail(cycle, f"u2 wrote entry {s.u2_idx}, expected {commit.idx}")
+            self.scoreboard.commit(cycle, commit)
+        elif commit is not None:
+            self.fail(cycle, f"commit of entry {commit.idx} has no u2 write")
+        idx = self.expected_u3.pop(cycle, None)
+        if s.u3_valid:
+            if idx is None:
+                self.fail(cycle, f"u3 write of entry {s.u3_idx} with no commit three cycles earlier")
+            if s.u3_idx != idx:
+                self.fail(cycle, f"u3 wrote entry {s.u3_idx}, expected {idx}")
+            self.scoreboard.memory_write(cycle)
+        elif idx is not None:
+            self.fail(cycle, f"commit of entry {idx} has no u3 write")
+
+    def _check_errors(self, cycle, s):
+        for kind, idx in s.errors:
+            match = next(
+                (item for item in self.expected_errors if item[1] == kind and item[2] == idx),
+                None,
+            )
+            if match is None:
+                self.fail(cycle, f"unexpected error event {kind.name.lower()} entry {idx}")
+            self.expected_errors.remove(match)
+            self.stats["errors"] += 1
+        for item in self.expected_errors:
+            self.fail(cycle, f"no error event for the dropped {ErrKind(item[1]).name.lower()} of entry {item[2]}")
+
+    def _check_waits(self, cycle, s):
+        if self.await_request is not None and cycle >= self.expected_request_by:
+            self.fail(
+                cycle,
+                f"no fetch request for corrected entry {self.await_request[1] & FTQ_IDX_MASK} "
+                f"two cycles after cycle {self.await_request[0]}",
+            )
+
+    # Inputs for the next cycle
+
+    def _plan(self, cycle):
+        drive = Drive()
+        following = cycle + 1
+        self.planned_redirect = None
+        self.planned_commit = None
+        if self.phase == RESET:
+            return drive
+        drive.req_ready = self.fetch.ready(following)
+        if not self.started:
+            if self.start_with_commit:
+                drive.commit = self.start_commit
+            else:
+                drive.redirect = self.start_payload
+            return drive
+
+        backend = self.backend
+        backend.examine(cycle)
+        if self.quiet:
+            return drive
+        backend.maybe_replay(cycle)
+        full = self.bpu_seq - self.commit_seq >= FTQ_DEPTH - 1
+        if full and not self.first_after_redirect and self.rng.random() < self.knobs.chase_full_rate:
+            backend.redirect_youngest(cycle, self.bpu_seq - 1)
+            if self.debug:
+                youngest = backend.entry_by_seq(self.bpu_seq - 1)
+                self.log.info(
+                    "cycle %d: queue holds %d, youngest %s",
+                    cycle,
+                    self.bpu_seq - self.commit_seq,
+                    None if youngest is None else (youngest.state, len(youngest.plans)),
+                )
+        chosen = backend.choose_redirect(following)
+        if self.await_commit is not None and self.knobs.defer_while_waiting:
+            chosen = None
+        entry = backend.choose_commit(following, chosen[0] if chosen else None)
+
+        # Illegal transfers replace a legal one now and then
+        if chosen is None and self.rng.random() < self.knobs.illegal_redirect_rate:
+            illegal = self._illegal_redirect()
+            if illegal is not None:
+                drive.redirect = illegal
+        if entry is not None:
+            drive.commit = backend.commit_payload(entry)
+            self.planned_commit = entry
+            if drive.redirect is None and chosen is None and self.rng.random() < self.knobs.same_entry_rate:
+                drive.redirect = self._junk_redirect(entry.idx)
+                self.cover["commit_and_redirect_same_entry"] += 1
+        elif drive.redirect is None and self.rng.random() < self.knobs.illegal_commit_rate:
+            drive.commit = self._illegal_commit()
+        if chosen is not None:
+            drive.redirect = chosen[1].redirect
+            self.planned_redirect = chosen
+            if entry is not None:
+                self.cover["commit_and_redirect"] += 1
+        return drive
+
+    def _start_redirect(self):
+        return Redirect(
+            idx=self.rng.randrange(FTQ_DEPTH),
+            offset=self.rng.randrange(16),
+            kind=CfiKind(self.rng.randrange(7)),
+            taken=bool(self.rng.getrandbits(1)),
+            rvc=bool(self.rng.getrandbits(1)),
+            target=self.backend.start_pc(),
+            replay=bool(self.rng.getrandbits(1)),
+            empty=bool(self.rng.getrandbits(1)),
+        )
+
+    def _junk_redirect(self, idx):
+        return Redirect(
+            idx=idx,
+            offset=self.rng.randrange(16),
+            kind=CfiKind(self.rng.randrange(7)),
+            taken=bool(self.rng.getrandbits(1)),
+            rvc=bool(self.rng.getrandbits(1)),
+            target=self.rng.getrandbits(38),
+            replay=bool(self.rng.getrandbits(1)),
+            empty=bool(self.rng.getrandbits(1)),
+        )
+
+    def _illegal_redirect(self):
+        occupancy = self.bpu_seq - self.commit_seq
+        spare = FTQ_DEPTH - occupancy
+        if spare < 4:
+            return None
+        seq = self.bpu_seq + self.rng.randint(2, spare - 1)
+        return self._junk_redirect(seq & FTQ_IDX_MASK)
+
+    def _illegal_commit(self):
+        idx = self.rng.randrange(FTQ_DEPTH)
+        if self.started and self.commit_seq < self.bpu_seq and idx == self.commit_seq & FTQ_IDX_MASK:
+            idx = (idx + 1) & FTQ_IDX_MASK
+        cfi = TakenCfi(True, self.rng.randrange(16), CfiKind.JUMP, False, self.rng.getrandbits(38))
+        return Commit(idx, self.rng.getrandbits(16), cfi)
+
+    # Figures
+
+    def report(self):
+        lines = []
+        stats = self.stats
+        cycles = stats["cycles"]
+        lines.append(
+            f"blocks {stats['blocks']}, commits {stats['commits']}, redirects {stats['redirects']}, "
+            f"overrides {stats['overrides']}, errors {stats['errors']}, cycles {cycles}"
+        )
+        for name, values in self.gaps.items():
+            if values:
+                lines.append(
+                    f"bubbles after {name.replace('_', ' ')}: {len(values)} blocks, "
+                    f"max {max(values)}, mean {sum(values) / len(values):.3f}"
+                )
+        for name, values in (("redirect", self.redirect_latency), ("commit after a full-queue redirect", self.exception_latency)):
+            if values:
+                lines.append(
+                    f"first corrected request after {name}: {len(values)} cases, max {max(values)} cycles"
+                )
+        return lines
+
+    def coverage(self):
+        counts = Counter(self.cover)
+        counts.update(self.backend.cover)
+        counts.update(self.scoreboard.events())
+        return counts

@@ -1,0 +1,362 @@
+# Top-level tests
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+from top_backend import Knobs
+from top_bench import RESET, CheckFailure, Bench
+from top_program import Program, random_program
+from top_signals import Drive, Ports
+
+CLOCK_PS = 1740
+PROGRESS_CYCLES = 5000
+STALL_LIMIT = 4000
+
+
+def settings():
+    """Stream, length and seed chosen by the pytest entry point."""
+    return {
+        "program": os.environ.get("TOP_PROGRAM", "random:1"),
+        "cycles": int(os.environ.get("TOP_CYCLES", "20000")),
+        "seed": int(os.environ.get("TOP_SEED", "1")),
+    }
+
+
+def required(*names):
+    """Cover points of the test plus those the pytest entry point adds."""
+    extra = os.environ.get("TOP_REQUIRE", "")
+    return tuple(names) + tuple(name for name in extra.split(",") if name)
+
+
+def load_program(name):
+    if name.startswith("random:"):
+        return random_program(int(name.split(":")[1]))
+    return Program.load(name)
+
+
+class Harness:
+    def __init__(self, dut, bench):
+        self.dut = dut
+        self.bench = bench
+        self.ports = Ports(dut)
+        self.log = dut._log
+        self.cycle = 0
+        self.drive = Drive()
+        self.rng = random.Random(bench.seed)
+        self.last_commit_count = 0
+        self.last_commit_cycle = 0
+        self.last_progress = 0
+
+    async def power_on(self, reset_cycles=4):
+        self.ports.idle()
+        self.dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_PS, unit="ps").start())
+        self.bench.reset_asserted(0)
+        await self.run(reset_cycles)
+        await self.release()
+
+    async def cycle_start(self):
+        await RisingEdge(self.dut.clk_i)
+        self.cycle += 1
+        self.ports.drive(self.drive)
+
+    async def cycle_end(self):
+        await ReadOnly()
+        sample = self.ports.sample()
+        try:
+            self.drive = self.bench.step(self.cycle, sample, self.drive)
+        except CheckFailure as failure:
+            self.log.error("%s", failure)
+            raise
+        self._progress()
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.cycle_start()
+            await self.cycle_end()
+
+    async def assert_reset(self):
+        await self.cycle_start()
+        await Timer(self.rng.randint(1, CLOCK_PS - 10), unit="ps")
+        self.dut.rst_ni.value = 0
+        self.bench.reset_asserted(self.cycle)
+        await self.cycle_end()
+
+    async def release(self):
+        await self.cycle_start()
+        await Timer(self.rng.randint(1, CLOCK_PS - 10), unit="ps")
+        self.dut.rst_ni.value = 1
+        self.bench.reset_released(self.cycle)
+        await self.cycle_end()
+
+    def _progress(self):
+        bench = self.bench
+        if bench.started:
+            commits = bench.backend.committed_blocks
+            if commits != self.last_commit_count:
+                self.last_commit_count = commits
+                self.last_commit_cycle = self.cycle
+            elif self.cycle - self.last_commit_cycle > STALL_LIMIT:
+                raise CheckFailure(f"cycle {self.cycle}: no commit for {STALL_LIMIT} cycles")
+        else:
+            self.last_commit_cycle = self.cycle
+        if self.cycle - self.last_progress >= PROGRESS_CYCLES:
+            self.last_progress = self.cycle
+            stats = bench.stats
+            self.log.info(
+                "cycle %d: %d blocks, %d commits, %d redirects, %d overrides",
+                self.cycle,
+                stats["blocks"],
+                stats["commits"],
+                stats["redirects"],
+                stats["overrides"],
+            )
+
+    async def drain(self, cycles=12):
+        """Stop new transfers and let every expectation settle."""
+        self.bench.quiet = True
+        await self.run(cycles)
+        self.bench.quiet = False
+        bench = self.bench
+        if bench.phase != RESET:
+            pending = {
+                "u2": bench.expected_u2,
+                "u3": bench.expected_u3,
+                "error": bench.expected_errors,
+            }
+            for name, items in pending.items():
+                if items:
+                    raise CheckFailure(f"cycle {self.cycle}: {name} expectations left at the end: {items}")
+
+    def finish(self, cover=()):
+        bench = self.bench
+        for line in bench.report():
+            self.log.info("%s", line)
+        counts = bench.coverage()
+        self.log.info("cover points: %s", ", ".join(f"{name} {counts[name]}" for name in sorted(counts)))
+        missing = [name for name in cover if counts[name] == 0]
+        if missing:
+            raise CheckFailure(f"cover points not hit: {', '.join(missing)}")
+        if bench.backend.committed_blocks == 0:
+            raise CheckFailure("no block committed")
+
+
+def make_bench(dut, knobs=None, program=None):
+    config = settings()
+    program = program or load_program(config["program"])
+    bench = Bench(program, config["seed"], knobs or Knobs(), dut._log)
+    bench.debug = bool(os.environ.get("TOP_DEBUG"))
+    dut._log.info(
+        "program %s (%d instructions), seed %d, %d cycles",
+        program.name,
+        len(program.insts),
+        config["seed"],
+        config["cycles"],
+    )
+    return bench, config
+
+
+STREAM_COVER = (
+    "read_meets_write_same_row",
+    "read_after_write_same_row",
+    "override_after_hit",
+    "override_after_miss",
+    "redirect_taken",
+    "redirect_replay",
+    "replay_void",
+    "btb_alloc_invalid",
+    "bim_train_taken",
+    "bim_train_not_taken",
+)
+
+
+@cocotb.test()
+async def stream(dut):
+    """Random stream with backpressure, replays and commit delays."""
+    bench, config = make_bench(dut)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(required(*STREAM_COVER))
+
+
+@cocotb.test()
+async def directed(dut):
+    """Directed program with light backpressure."""
+    knobs = Knobs(ready_rate=0.95, replay_rate=0.003, commit_stall_rate=0.001)
+    bench, config = make_bench(dut, knobs)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(required("redirect_taken"))
+
+
+@cocotb.test()
+async def illegal(dut):
+    """Dropped redirects and commits raise errors and change nothing."""
+    knobs = Knobs(illegal_redirect_rate=0.02, illegal_commit_rate=0.02, same_entry_rate=0.05)
+    bench, config = make_bench(dut, knobs)
+    bench.start_with_commit = True
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(
+        required("illegal_redirect", "illegal_commit", "commit_before_start", "commit_and_redirect_same_entry")
+    )
+
+
+@cocotb.test()
+async def queue_full(dut):
+    """Redirects with the queue full, including the wait for a commit."""
+    knobs = Knobs(
+        ready_rate=1.0,
+        ready_stall_rate=0.0,
+        commit_stall_rate=0.03,
+        commit_stall_cycles=(80, 200),
+        replay_rate=0.02,
+        redirect_delay=(0, 30),
+        chase_full_rate=1.0,
+        defer_while_waiting=True,
+        back_to_back_rate=0.0,
+    )
+    bench, config = make_bench(dut, knobs)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(required("redirect_queue_full"))
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Redirects in consecutive cycles and replays of older entries."""
+    knobs = Knobs(replay_rate=0.05, back_to_back_rate=0.6, redirect_tight_rate=0.6)
+    bench, config = make_bench(dut, knobs)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(required("redirect_back_to_back", "replay_empty", "commit_and_redirect"))
+
+
+@cocotb.test()
+async def reset_traffic(dut):
+    """Resets in mid-traffic, each followed by a start in the first ready cycle."""
+    bench, config = make_bench(dut)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    rng = random.Random(config["seed"])
+    for _ in range(3):
+        await harness.run(rng.randint(config["cycles"] // 8, config["cycles"] // 4))
+        await harness.assert_reset()
+        await harness.run(rng.randint(0, 3))
+        await harness.release()
+        await harness.run(600)
+    await harness.run(config["cycles"] // 4)
+    await harness.drain()
+    harness.finish(required("start"))
+    if bench.cover["start"] < 4:
+        raise CheckFailure(f"only {bench.cover['start']} starts seen")
+
+
+@cocotb.test()
+async def targets(dut):
+    """Throughput, bubble and redirect-latency figures against the targets."""
+    knobs = Knobs(
+        ready_rate=1.0,
+        ready_stall_rate=0.0,
+        commit_delay=(0, 2),
+        commit_stall_rate=0.0,
+        replay_rate=0.0,
+        redirect_delay=(0, 4),
+    )
+    bench, config = make_bench(dut, knobs)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(required())
+
+    # Targets of the requirements
+    stats = bench.stats
+    log = dut._log
+    taken_hits = bench.gaps["taken_hit"]
+    overrides = bench.gaps["override"]
+    latency = bench.redirect_latency
+    log.info(
+        "throughput: s0 fired in %d of %d cycles with room (%d blocks in %d cycles)",
+        stats["blocks"],
+        stats["room_cycles"],
+        stats["blocks"],
+        stats["cycles"],
+    )
+    failures = []
+    if not taken_hits or max(taken_hits) > 0:
+        failures.append(f"micro-BTB taken hits {len(taken_hits)}, max bubbles {max(taken_hits, default=None)} (target 0)")
+    if overrides and max(overrides) > 2:
+        failures.append(f"override bubbles max {max(overrides)} (target 2)")
+    if not latency or max(latency) > 2:
+        failures.append(f"redirect to first request max {max(latency, default=None)} cycles (target 2)")
+    if config["program"].startswith("random") and not overrides:
+        failures.append("no override measured")
+    log.info(
+        "figures: micro-BTB taken hit bubbles max %s over %d, override bubbles max %s over %d, "
+        "redirect latency max %s over %d",
+        max(taken_hits, default="-"),
+        len(taken_hits),
+        max(overrides, default="-"),
+        len(overrides),
+        max(latency, default="-"),
+        len(latency),
+    )
+    if failures:
+        raise CheckFailure("; ".join(failures))
+
+
+@cocotb.test()
+async def register_port(dut):
+    """Every APB access is refused, and ready stays low in reset."""
+    bench, config = make_bench(dut)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    await harness.run(600)
+    for address in (0x000, 0x004, 0x010, 0xFFC):
+        for write in (0, 1):
+            # Set-up phase
+            await harness.cycle_start()
+            dut.apb_psel_i.value = 1
+            dut.apb_penable_i.value = 0
+            dut.apb_pwrite_i.value = write
+            dut.apb_paddr_i.value = address
+            dut.apb_pwdata_i.value = 0xA5A5A5A5
+            await harness.cycle_end()
+
+            # Access phase
+            await harness.cycle_start()
+            dut.apb_penable_i.value = 1
+            await harness.cycle_end()
+            ready = int(dut.apb_pready_o.value)
+            error = int(dut.apb_pslverr_o.value)
+            data = int(dut.apb_prdata_o.value)
+            operation = "write" if write else "read"
+            if ready != 1 or error != 1 or data != 0:
+                raise CheckFailure(
+                    f"APB {operation} of {address:#x}: ready {ready}, error {error}, "
+                    f"data {data:#x} (expected 1, 1, 0)"
+                )
+            dut._log.info("APB %s of %#x refused", operation, address)
+
+            await harness.cycle_start()
+            dut.apb_psel_i.value = 0
+            dut.apb_penable_i.value = 0
+            await harness.cycle_end()
+    await harness.run(200)
+    await harness.drain()
+    harness.finish()
