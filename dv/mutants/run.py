@@ -101,7 +101,7 @@ def judge(tree, row, limits):
     outcome = {
         "pass": "survived",
         "fail": "killed",
-        "timeout": "killed",
+        "timeout": "timed out",
         "no build": "no build",
         "no tests": "no tests",
     }[status]
@@ -177,6 +177,9 @@ def main():
             failed = True
         elif outcome in ("no build", "line gone"):
             print(f"{row['id']} cannot be judged ({outcome}) and must leave the table")
+            failed = True
+        elif outcome == "timed out":
+            print(f"{row['id']}: the wall-clock watchdog stopped {row['test']}, which is no kill")
             failed = True
         elif outcome == "no tests":
             print(f"{row['id']}: {row['test']} collected no test")
