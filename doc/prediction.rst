@@ -211,7 +211,8 @@ comes from the design. Every compared value comes from the model.
    * - ``sweep_busy``
      - The initialization sweep runs
    * - ``err``
-     - A redirect or commit was dropped (kind and index)
+     - A redirect or a commit was dropped, one report (valid and index)
+       for each port
 
 Memories are read in s0 and written in u3. A read in cycle *r* sees every
 write of cycles before *r* and none of cycle *r*. Flop-held training state
