@@ -1,0 +1,93 @@
+"""TAGE unit tests on Verilator."""
+
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.check_results import get_results
+from simbuild import build_once
+
+ROOT = Path(__file__).resolve().parents[2]
+TEST_MODULE_DIR = Path(__file__).resolve().parent / "tage"
+BUILD_DIR = ROOT / "build" / "acc" / "tage"
+TOPLEVEL = "dbp_tage"
+SEED = 3191
+
+TESTS = [
+    "test_directed_training",
+    "test_random_stream_a",
+    "test_random_stream_b",
+    "test_random_stream_c",
+    "test_periodic_fold_zero",
+    "test_useful_reset_in_burst",
+    "test_commit_meets_lookup",
+    "test_correlated_triples",
+    "test_allocation_invariant",
+    "test_reset_in_traffic",
+]
+
+
+def sources():
+    """Package, memory wrapper and macro models, the unit and its checker."""
+    rtl = ROOT / "rtl"
+    units = sorted(rtl.glob("dbp_tage*.sv"))
+    macros = sorted((ROOT / "dv" / "macros").glob("*.v"))
+    checker = ROOT / "dv" / "checkers" / "dbp_tage_checker.sv"
+    public = TEST_MODULE_DIR / "tage_public.vlt"
+    files = [public, rtl / "dbp_pkg.sv", rtl / "common" / "dbp_ram_1r1w.sv", *macros, *units, checker]
+    missing = [str(path) for path in files if not path.is_file()]
+    if not units:
+        missing.append(str(rtl / "dbp_tage.sv"))
+    if not macros:
+        missing.append(str(ROOT / "dv" / "macros" / "*.v"))
+    if missing:
+        pytest.fail(f"sources missing: {', '.join(missing)}")
+    return files
+
+
+@pytest.fixture(scope="session")
+def tage_build():
+    # The bench reads ports only, so the runner's --public-flat-rw is taken back,
+    # and the useful-counter arrays make the model large, so it is built at -O1
+    runner = build_once(
+        BUILD_DIR / "sim",
+        sources(),
+        TOPLEVEL,
+        [
+            "--no-public-flat-rw",
+            "--assert",
+            "--x-assign",
+            "unique",
+            "--x-initial",
+            "unique",
+            "-Wno-fatal",
+            "-CFLAGS",
+            "-O1",
+        ],
+    )
+    return runner, BUILD_DIR / "sim"
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_tage(tage_build, name):
+    runner, build_dir = tage_build
+    test_dir = BUILD_DIR / "run" / name
+    # The simulator finds the test module and the model through this process's path
+    for path in (TEST_MODULE_DIR, ROOT / "dv"):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    print(f"running {name}, seed {SEED}")
+    results = runner.test(
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_module="tage_tests",
+        test_filter=f"^tage_tests\\.{name}$",
+        build_dir=build_dir,
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
+        seed=SEED,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+    )
+    tests, failed = get_results(results)
+    assert tests == 1, f"{tests} tests ran for {name}"
+    assert failed == 0, f"{name} failed"
