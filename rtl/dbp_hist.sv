@@ -1,0 +1,289 @@
+// Global history manager
+
+module dbp_hist
+  import dbp_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    // s0 block shift
+    input  logic         pred_hist_s0_fire_i,
+    input  hist_bits_t   pred_hist_s0_bits_i,
+    output hist_snap_t   hist_pred_s0_snap_o,
+    // s2 override
+    input  logic         pred_hist_s2_override_i,
+    input  hist_snap_t   pred_hist_s2_snap_i,
+    input  hist_bits_t   pred_hist_s2_bits_i,
+    // s3 checkpoint write
+    input  logic         pred_hist_s3_valid_i,
+    input  ftq_idx_t     pred_hist_s3_idx_i,
+    input  hist_snap_t   pred_hist_s3_snap_i,
+    input  slot_layout_t pred_hist_s3_layout_i,
+    // Accepted redirect
+    input  restore_t     ftq_hist_restore_i
+);
+
+  // Checkpoint entry
+  typedef struct packed {
+    hist_snap_t   snap;
+    slot_layout_t layout;
+  } checkpoint_t;
+
+  localparam int unsigned CheckpointWidth = $bits(checkpoint_t);
+
+  // A restore cycle writes the redirected block's bits and the s0 block's
+  localparam int unsigned WriteBits = 2 * NumSlots;
+  localparam int unsigned WriteCountWidth = $clog2(WriteBits + 1);
+
+  typedef logic [WriteCountWidth-1:0] write_count_t;
+  typedef logic [TageTables-1:0][NumSlots-1:0] table_outgoing_t;
+
+  // History state
+  logic [GhrLen-1:0] ghr_q;
+  logic [GhrLen-1:0] ghr_next;
+  ghr_ptr_t head_q;
+  ghr_ptr_t head_next;
+  folds_t folds_q;
+  folds_t folds_next;
+  table_outgoing_t outgoing_q;
+  table_outgoing_t outgoing_next;
+  logic state_en;
+
+  // Registered redirect
+  logic restore_valid_q;
+  offset_t restore_offset_q;
+  logic restore_cond_q;
+  logic restore_taken_q;
+  logic restore_voided_q;
+
+  // Checkpoint read and write
+  logic [CheckpointWidth-1:0] checkpoint_rd_data;
+  hist_snap_t restore_snap;
+  slot_layout_t restore_layout;
+  checkpoint_t checkpoint_wr;
+  logic [TageTables-1:0][HistOutBits-1:0] complete_outgoing;
+
+  // Next-state selects
+  logic restore_sel;
+  logic override_sel;
+  hist_bits_t shift_bits;
+
+  // Redirected block's actual bits
+  logic [NumSlots-1:0] slot_before;
+  logic [NumSlots-1:0] slot_at;
+  logic restore_dir_valid;
+  logic [1:0] restore_zero_count;
+  hist_bits_t restore_bits;
+  ghr_ptr_t restored_head;
+  folds_t restored_folds;
+
+  // History write
+  ghr_ptr_t write_base;
+  logic [WriteBits-1:0] write_bits;
+  write_count_t write_count;
+  logic write_valid_q;
+  ghr_ptr_t write_base_q;
+  logic [WriteBits-1:0] write_bits_q;
+  write_count_t write_count_q;
+  logic [GhrLen-1:0] write_base_onehot;
+  logic [WriteBits-1:0][GhrLen-1:0] write_sel;
+
+  // Pick the source of the next state
+  assign restore_sel = restore_valid_q;
+  assign override_sel = pred_hist_s2_override_i && !restore_valid_q;
+  assign shift_bits = pred_hist_s0_fire_i ? pred_hist_s0_bits_i : '0;
+
+  // A redirect accepted now replaces the whole state in the next cycle
+  assign state_en = !ftq_hist_restore_i.valid &&
+                    (restore_valid_q || pred_hist_s2_override_i || pred_hist_s0_fire_i);
+
+  // Register the redirect for the cycle of the checkpoint read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_valid_q <= 1'b0;
+    end else begin
+      restore_valid_q <= ftq_hist_restore_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_offset_q <= '0;
+      restore_cond_q   <= 1'b0;
+      restore_taken_q  <= 1'b0;
+      restore_voided_q <= 1'b0;
+    end else if (ftq_hist_restore_i.valid) begin
+      restore_offset_q <= ftq_hist_restore_i.offset;
+      restore_cond_q   <= ftq_hist_restore_i.kind == CfiCond;
+      restore_taken_q  <= ftq_hist_restore_i.taken;
+      restore_voided_q <= ftq_hist_restore_i.voided;
+    end
+  end
+
+  // Checkpoint memory, one entry per queue entry
+  dbp_ram_1r1w #(
+      .Depth(FtqDepth),
+      .Width(CheckpointWidth)
+  ) u_checkpoint (
+      .clk_i    (clk_i),
+      .rd_en_i  (ftq_hist_restore_i.valid),
+      .rd_addr_i(ftq_hist_restore_i.idx),
+      .rd_data_o(checkpoint_rd_data),
+      .wr_en_i  (pred_hist_s3_valid_i),
+      .wr_addr_i(pred_hist_s3_idx_i),
+      .wr_data_i(checkpoint_wr),
+      .wr_mask_i({CheckpointWidth{1'b1}})
+  );
+
+  assign {restore_snap, restore_layout} = checkpoint_rd_data;
+
+  // Complete the s3 snapshot with the outgoing bits read at its own head
+  assign checkpoint_wr.snap.head = pred_hist_s3_snap_i.head;
+  assign checkpoint_wr.snap.folds = pred_hist_s3_snap_i.folds;
+  assign checkpoint_wr.snap.outgoing = complete_outgoing;
+  assign checkpoint_wr.layout = pred_hist_s3_layout_i;
+
+  // Find the conditional slots before the redirect and the slot at it
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    assign slot_before[slot] = restore_layout.valid[slot] && restore_layout.cond[slot] &&
+                               (restore_layout.offset[slot] < restore_offset_q);
+    assign slot_at[slot] = restore_layout.valid[slot] &&
+                           (restore_layout.offset[slot] == restore_offset_q);
+  end
+
+  // Build the redirected block's bits, zeros first, then its direction
+  assign restore_dir_valid  = restore_cond_q && |slot_at;
+  assign restore_zero_count = 2'(slot_before[0]) + 2'(slot_before[1]);
+
+  always_comb begin
+    restore_bits = '0;
+    if (!restore_voided_q) begin
+      restore_bits.count   = restore_zero_count + 2'(restore_dir_valid);
+      restore_bits.bits[0] = restore_dir_valid && restore_taken_q && (restore_zero_count == 2'd0);
+      restore_bits.bits[1] = restore_dir_valid && restore_taken_q && (restore_zero_count == 2'd1);
+    end
+  end
+
+  assign restored_head = restore_snap.head - ghr_ptr_t'(restore_bits.count);
+
+  // Fold registers of every table
+  for (genvar table_idx = 0; table_idx < TageTables; table_idx++) begin : g_table
+    dbp_hist_fold #(
+        .Table(table_idx)
+    ) u_fold (
+        .ghr_i              (ghr_q),
+        .head_i             (head_q),
+        .fold_i             (folds_q[table_idx]),
+        .outgoing_i         (outgoing_q[table_idx]),
+        .restore_sel_i      (restore_sel),
+        .override_sel_i     (override_sel),
+        .restore_fold_i     (restore_snap.folds[table_idx]),
+        .restore_outgoing_i (restore_snap.outgoing[table_idx]),
+        .restore_bits_i     (restore_bits),
+        .override_head_i    (pred_hist_s2_snap_i.head),
+        .override_fold_i    (pred_hist_s2_snap_i.folds[table_idx]),
+        .override_bits_i    (pred_hist_s2_bits_i),
+        .shift_bits_i       (shift_bits),
+        .complete_head_i    (pred_hist_s3_snap_i.head),
+        .complete_outgoing_o(complete_outgoing[table_idx]),
+        .restored_fold_o    (restored_folds[table_idx]),
+        .fold_next_o        (folds_next[table_idx]),
+        .outgoing_next_o    (outgoing_next[table_idx])
+    );
+  end
+
+  // Choose the head and the bits written into the history
+  always_comb begin
+    if (restore_sel) begin
+      write_base  = restore_snap.head;
+      write_count = write_count_t'(restore_bits.count) + write_count_t'(shift_bits.count);
+      case (restore_bits.count)
+        2'd0: write_bits = WriteBits'(shift_bits.bits);
+        2'd1: write_bits = WriteBits'({shift_bits.bits, restore_bits.bits[0]});
+        default: write_bits = {shift_bits.bits, restore_bits.bits};
+      endcase
+      head_next = restored_head - ghr_ptr_t'(shift_bits.count);
+    end else if (override_sel) begin
+      write_base  = pred_hist_s2_snap_i.head;
+      write_count = write_count_t'(pred_hist_s2_bits_i.count);
+      write_bits  = WriteBits'(pred_hist_s2_bits_i.bits);
+      head_next   = pred_hist_s2_snap_i.head - ghr_ptr_t'(pred_hist_s2_bits_i.count);
+    end else begin
+      write_base  = head_q;
+      write_count = write_count_t'(shift_bits.count);
+      write_bits  = WriteBits'(shift_bits.bits);
+      head_next   = head_q - ghr_ptr_t'(shift_bits.count);
+    end
+  end
+
+  // The history is written a cycle late to keep the decoder and the fanout to
+  // every bit off the s0 loop. Window reads start at least four bits behind
+  // the head, so they never need the bits still pending.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= state_en;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_base_q  <= '0;
+      write_bits_q  <= '0;
+      write_count_q <= '0;
+    end else if (state_en) begin
+      write_base_q  <= write_base;
+      write_bits_q  <= write_bits;
+      write_count_q <= write_count;
+    end
+  end
+
+  // Decode the base once and rotate it onto each written position below it
+  assign write_base_onehot = {{(GhrLen - 1) {1'b0}}, 1'b1} << write_base_q;
+
+  for (genvar step = 0; step < WriteBits; step++) begin : g_write
+    logic [GhrLen-1:0] position;
+    assign position = {write_base_onehot[step:0], write_base_onehot[GhrLen-1:step+1]};
+    assign write_sel[step] = (write_count_q > write_count_t'(step)) ? position : '0;
+  end
+
+  always_comb begin
+    ghr_next = ghr_q;
+    for (int unsigned step = 0; step < WriteBits; step++) begin
+      ghr_next = (ghr_next & ~write_sel[step]) | ({GhrLen{write_bits_q[step]}} & write_sel[step]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghr_q <= '0;
+    end else if (write_valid_q) begin
+      ghr_q <= ghr_next;
+    end
+  end
+
+  // Update the head and folds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q     <= '0;
+      folds_q    <= '0;
+      outgoing_q <= '0;
+    end else if (state_en) begin
+      head_q     <= head_next;
+      folds_q    <= folds_next;
+      outgoing_q <= outgoing_next;
+    end
+  end
+
+  // Bypass the restored history to the corrected block
+  assign hist_pred_s0_snap_o.head = restore_sel ? restored_head : head_q;
+  assign hist_pred_s0_snap_o.folds = restore_sel ? restored_folds : folds_q;
+  assign hist_pred_s0_snap_o.outgoing = '0;
+
+  // Snapshots arrive without outgoing bits, which are read here instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_snap_outgoing;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_snap_outgoing = ^{pred_hist_s2_snap_i.outgoing, pred_hist_s3_snap_i.outgoing};
+
+endmodule
