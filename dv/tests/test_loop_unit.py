@@ -1,0 +1,81 @@
+"""Loop predictor unit tests on Verilator."""
+
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.check_results import get_results
+from simbuild import build_once
+
+ROOT = Path(__file__).resolve().parents[2]
+TEST_MODULE_DIR = Path(__file__).resolve().parent / "loop"
+BUILD_DIR = ROOT / "build" / "loop"
+TOPLEVEL = "dbp_loop"
+SEED = 5717
+
+TESTS = [
+    "test_program_loops",
+    "test_program_short_trips",
+    "test_random_ports",
+    "test_commits_back_to_back",
+    "test_count_overflow",
+    "test_restore_meets_alloc",
+    "test_table_flush",
+    "test_reset_in_traffic",
+]
+
+
+def sources():
+    """Package, memory wrapper and macro models, the unit and its checkers."""
+    rtl = ROOT / "rtl"
+    checkers = ROOT / "dv" / "checkers"
+    macros = sorted((ROOT / "dv" / "macros").glob("*.v"))
+    files = [
+        rtl / "dbp_pkg.sv",
+        rtl / "common" / "dbp_ram_1r1w.sv",
+        *macros,
+        rtl / "dbp_loop_train.sv",
+        rtl / "dbp_loop.sv",
+        checkers / "dbp_loop_checker.sv",
+        checkers / "dbp_loop_train_checker.sv",
+    ]
+    missing = [str(path) for path in files if not path.is_file()]
+    if not macros:
+        missing.append(str(ROOT / "dv" / "macros" / "*.v"))
+    if missing:
+        pytest.fail(f"sources missing: {', '.join(missing)}")
+    return files
+
+
+@pytest.fixture(scope="session")
+def loop_build():
+    runner = build_once(
+        BUILD_DIR / "sim",
+        sources(),
+        TOPLEVEL,
+        ["--assert", "-Wno-fatal", "-O3", "-CFLAGS", "-O1"],
+    )
+    return runner, BUILD_DIR / "sim"
+
+
+@pytest.mark.parametrize("name", TESTS)
+def test_loop(loop_build, name):
+    runner, build_dir = loop_build
+    test_dir = BUILD_DIR / "run" / name
+    if str(TEST_MODULE_DIR) not in sys.path:
+        sys.path.insert(0, str(TEST_MODULE_DIR))
+    print(f"running {name}, seed {SEED}")
+    results = runner.test(
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        test_module="loop_tests",
+        test_filter=f"^loop_tests\\.{name}$",
+        build_dir=build_dir,
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
+        seed=SEED,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+    )
+    tests, failed = get_results(results)
+    assert tests == 1, f"{tests} tests ran for {name}"
+    assert failed == 0, f"{name} failed"
