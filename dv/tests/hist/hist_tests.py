@@ -80,8 +80,10 @@ def pack_layout(slots):
     return (valid << 10) | (offsets << 2) | cond
 
 
-def pack_restore(idx, offset, kind, taken, voided):
-    return (1 << 15) | (idx << 9) | (offset << 5) | (kind << 2) | (taken << 1) | voided
+def pack_restore(idx, offset, kind, taken, voided, rvc=0, pc=0):
+    """restore_t: valid, idx, offset, kind, taken, rvc, voided, pc (38 bits)."""
+    return ((1 << 54) | (idx << 48) | (offset << 44) | (kind << 41) | (taken << 40) | (rvc << 39)
+            | (voided << 38) | pc)
 
 
 def actual_bits(slots, offset, kind, taken, voided):
