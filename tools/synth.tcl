@@ -41,9 +41,27 @@ report_checks -path_count 20 -format end > $out_dir/endpoints.txt
 report_checks -path_count 3 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_tns -max
-set slack [worst_slack -max]
-puts "worst setup slack $slack ps, endpoints in $out_dir/endpoints.txt"
-if {$slack < 0} {
+
+# Judge timing by the layout estimate, which times the buffers that layout
+# adds on high-fanout nets. The netlist paths above leave those nets
+# unbuffered and are kept for reference.
+set stream [open $out_dir/estimate.txt]
+set estimate [read $stream]
+close $stream
+set slacks [regexp -all -inline {slack (-?[0-9.]+)} $estimate]
+if {[llength $slacks] == 0} {
+  puts "synthesis: no path found in the layout estimate"
+  exit 1
+}
+set estimate_slack 1e30
+foreach {match value} $slacks {
+  if {$value < $estimate_slack} {
+    set estimate_slack $value
+  }
+}
+puts "netlist worst setup slack [worst_slack -max] ps, endpoints in $out_dir/endpoints.txt"
+puts "layout estimate worst setup slack $estimate_slack ps, paths in $out_dir/estimate.txt"
+if {$estimate_slack < 0} {
   puts "synthesis: timing not met at the slow corner"
   exit 1
 }
