@@ -7,5 +7,13 @@ rtl/dbp_ubtb.sv
 rtl/dbp_pred.sv
 rtl/dbp_btb.sv
 rtl/dbp_bim.sv
+rtl/dbp_hist_window.sv
+rtl/dbp_hist_fold.sv
+rtl/dbp_hist.sv
+rtl/dbp_tage.sv
+rtl/dbp_tage_train.sv
+rtl/dbp_loop_train.sv
+rtl/dbp_loop.sv
+rtl/dbp_ras.sv
 rtl/dbp_ftq.sv
 rtl/dbp_top.sv

@@ -43,6 +43,9 @@ module dbp_ftq
     output logic     ftq_upd_u3_valid_o,
     output ftq_idx_t ftq_upd_u3_idx_o,
 
+    // Accepted redirect for the speculative units
+    output restore_t ftq_restore_o,
+
     // Dropped redirects and commits
     output err_event_t ftq_err_o
 );
@@ -460,6 +463,18 @@ module dbp_ftq
   assign ftq_err_o.commit.valid   = commit_drop;
   assign ftq_err_o.commit.idx     = rob_bpu_commit_i.idx;
 
+  // Restore of the speculative units
+
+  assign ftq_restore_o.valid  = redirect_legal;
+  assign ftq_restore_o.idx    = redirect_idx;
+  assign ftq_restore_o.offset = exu_bpu_redirect_i.offset;
+  assign ftq_restore_o.kind   = exu_bpu_redirect_i.kind;
+  assign ftq_restore_o.taken  = exu_bpu_redirect_i.taken;
+  assign ftq_restore_o.rvc    = exu_bpu_redirect_i.rvc;
+  assign ftq_restore_o.voided = redirect_void;
+  assign ftq_restore_o.pc     = {start_pc_q[redirect_idx][PcWidth-1:OffsetWidth],
+                                 exu_bpu_redirect_i.offset};
+
   // Training meta
 
   // Write the meta at s3 and read it for the commit at u0
@@ -539,8 +554,8 @@ module dbp_ftq
   assign ftq_upd_u3_valid_o      = valid_u3_q;
   assign ftq_upd_u3_idx_o        = idx_u3_q;
 
-  // The queue tracks the s1 and s2 blocks from its own reservations, the
-  // history bits are not stored, and rvc does not change a redirected entry
+  // The queue tracks the s1 and s2 blocks from its own reservations, and the
+  // history bits are not stored
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -549,7 +564,6 @@ module dbp_ftq
                            pred_ftq_s1_i.pred.hist,
                            pred_ftq_s2_i.valid,
                            pred_ftq_s2_i.pred.hist,
-                           pred_ftq_s3_i.final_pred,
-                           exu_bpu_redirect_i.rvc};
+                           pred_ftq_s3_i.final_pred};
 
 endmodule

@@ -280,10 +280,12 @@ module dbp_hist
   assign hist_pred_s0_snap_o.folds = restore_sel ? restored_folds : folds_q;
   assign hist_pred_s0_snap_o.outgoing = '0;
 
-  // Snapshots arrive without outgoing bits, which are read here instead
+  // Snapshots arrive without outgoing bits, which are read here instead, and
+  // the return address of a redirect serves only the return stack
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_snap_outgoing;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_snap_outgoing = ^{pred_hist_s2_snap_i.outgoing, pred_hist_s3_snap_i.outgoing};
+  assign unused_snap_outgoing = ^{pred_hist_s2_snap_i.outgoing, pred_hist_s3_snap_i.outgoing,
+                                 ftq_hist_restore_i.rvc, ftq_hist_restore_i.pc};
 
 endmodule

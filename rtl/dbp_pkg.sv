@@ -370,6 +370,23 @@ package dbp_pkg;
     err_report_t commit;
   } err_event_t;
 
+  // Speculative state seen by a block, for the testbench
+  typedef struct packed {
+    folds_t folds;
+    logic ras_valid;
+    pc_t ras_top;
+    logic [NumSlots-1:0] loop_used;
+  } block_obs_t;
+
+  // Table events for the counters
+  typedef struct packed {
+    logic tage_alloc;
+    logic tage_alloc_fail;
+    logic tage_useful_reset;
+    logic loop_alloc;
+    logic ras_underflow;
+  } table_events_t;
+
   // Observation points for the testbench
   typedef struct packed {
     logic s0_fire;
@@ -378,12 +395,16 @@ package dbp_pkg;
     logic s3_valid;
     ftq_idx_t s3_idx;
     final_pred_t s3_final;
+    block_obs_t s3_obs;
     logic u2_valid;
     ftq_idx_t u2_idx;
     logic u3_valid;
     ftq_idx_t u3_idx;
     logic sweep_busy;
     err_event_t err;
+    table_events_t events;
+    pc_t ras_top;
+    logic [RasCountWidth-1:0] ras_count;
   } trace_t;
 
   // Hashes use only part of the address

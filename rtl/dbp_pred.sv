@@ -24,7 +24,39 @@ module dbp_pred
     // Blocks to the queue
     output pred_s1_t pred_ftq_s1_o,
     output pred_s2_t pred_ftq_s2_o,
-    output pred_s3_t pred_ftq_s3_o
+    output pred_s3_t pred_ftq_s3_o,
+
+    // Global history
+    output hist_bits_t   pred_hist_s0_bits_o,
+    input  hist_snap_t   hist_pred_s0_snap_i,
+    output logic         pred_hist_s2_override_o,
+    output hist_snap_t   pred_hist_s2_snap_o,
+    output hist_bits_t   pred_hist_s2_bits_o,
+    output hist_snap_t   pred_hist_s3_snap_o,
+    output slot_layout_t pred_hist_s3_layout_o,
+
+    // TAGE
+    output logic     [NumSlots-1:0] pred_tage_s1_bim_taken_o,
+    input  tage_s2_t                tage_pred_s2_i,
+
+    // Loop predictor
+    output logic                    pred_loop_s1_valid_o,
+    output pc_t                     pred_loop_s1_pc_o,
+    input  loop_s2_t                loop_pred_s2_i,
+    output logic                    pred_loop_s2_valid_o,
+    output logic     [NumSlots-1:0] pred_loop_s2_update_o,
+    output logic     [NumSlots-1:0] pred_loop_s2_taken_o,
+
+    // Return address stack
+    input  logic     ras_pred_s1_valid_i,
+    input  pc_t      ras_pred_s1_target_i,
+    output logic     pred_ras_s2_valid_o,
+    output ftq_idx_t pred_ras_s2_idx_o,
+    output ras_op_e  pred_ras_s2_op_o,
+    output pc_t      pred_ras_s2_push_pc_o,
+
+    // Observation of the block in s3
+    output block_obs_t pred_obs_s3_o
 );
 
   localparam int unsigned BlockPredWidth = $bits(block_pred_t);
@@ -82,6 +114,10 @@ module dbp_pred
   logic [OffsetWidth:0] cut_sum_s1;
   pc_t cut_next_pc_s1;
   slot_mask_t bim_taken_s1;
+  hist_snap_t snap_s1_q;
+  pc_t [NumSlots-1:0] slot_target_s1;
+  pc_t [NumSlots-1:0] push_pc_s1;
+  logic [OffsetWidth:0] push_sum_s1[NumSlots];
 
   // s2 state
   logic valid_s2_q;
@@ -91,9 +127,16 @@ module dbp_pred
   btb_slot_t [NumSlots-1:0] slot_s2_q;
   logic third_s2_q;
   bim_ctr_row_t bim_row_s2_q;
-  slot_mask_t bim_taken_s2_q;
   pc_t fallthrough_pc_s2_q;
   pc_t cut_next_pc_s2_q;
+  hist_snap_t snap_s2_q;
+  pc_t [NumSlots-1:0] slot_target_s2_q;
+  pc_t [NumSlots-1:0] push_pc_s2_q;
+  logic ras_valid_s2_q;
+  pc_t ras_top_s2_q;
+  slot_mask_t loop_used_s2;
+  slot_mask_t slot_reached_s2;
+  ras_op_e [NumSlots-1:0] slot_ras_op_s2;
   logic advance_s2;
   slot_mask_t slot_cond_s2;
   slot_mask_t slot_cond_taken_s2;
@@ -111,6 +154,9 @@ module dbp_pred
   ftq_idx_t idx_s3_q;
   final_pred_t final_s3_q;
   ftq_meta_t meta_s3_q;
+  hist_snap_t snap_s3_q;
+  slot_layout_t layout_s3_q;
+  block_obs_t obs_s3_q;
   logic advance_s3;
 
   assign restart = ftq_pred_restart_i.valid;
@@ -183,8 +229,9 @@ module dbp_pred
     end
   end
 
-  assign pred_s0_pc_o       = pc_s0_q;
-  assign pred_ftq_s0_fire_o = fire_s0;
+  assign pred_s0_pc_o        = pc_s0_q;
+  assign pred_ftq_s0_fire_o  = fire_s0;
+  assign pred_hist_s0_bits_o = guess_s0.hist;
 
   // Stage s1
 
@@ -202,6 +249,7 @@ module dbp_pred
       start_pc_s1_q       <= pc_s0_q;
       guess_s1_q          <= guess_s0;
       fallthrough_pc_s1_q <= fallthrough_pc_s0;
+      snap_s1_q           <= hist_pred_s0_snap_i;
     end
   end
 
@@ -226,6 +274,35 @@ module dbp_pred
     end
   end
 
+  assign pred_tage_s1_bim_taken_o = bim_taken_s1;
+
+  // Take the return target from the stack when it holds one
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_target_s1[slot] = btb_pred_s1_i.slot[slot].target;
+      if (ras_pred_s1_valid_i && (btb_pred_s1_i.slot[slot].kind inside {CfiRet, CfiPopPush})) begin
+        slot_target_s1[slot] = ras_pred_s1_target_i;
+      end
+    end
+  end
+
+  // Return address after each slot
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      push_sum_s1[slot] = {1'b0, btb_pred_s1_i.slot[slot].offset}
+                        + (btb_pred_s1_i.slot[slot].rvc ? (OffsetWidth + 1)'(1)
+                                                        : (OffsetWidth + 1)'(2));
+      push_pc_s1[slot] = start_pc_s1_q;
+      if (push_sum_s1[slot][OffsetWidth]) begin
+        push_pc_s1[slot] = fallthrough_pc_s1_q;
+      end
+      push_pc_s1[slot][OffsetWidth-1:0] = push_sum_s1[slot][OffsetWidth-1:0];
+    end
+  end
+
+  assign pred_loop_s1_valid_o = advance_s1;
+  assign pred_loop_s1_pc_o    = start_pc_s1_q;
+
   assign pred_ftq_s1_o.valid    = advance_s1;
   assign pred_ftq_s1_o.idx      = idx_s1_q;
   assign pred_ftq_s1_o.start_pc = start_pc_s1_q;
@@ -249,9 +326,13 @@ module dbp_pred
       slot_s2_q           <= btb_pred_s1_i.slot;
       third_s2_q          <= btb_pred_s1_i.third;
       bim_row_s2_q        <= bim_pred_s1_i;
-      bim_taken_s2_q      <= bim_taken_s1;
       fallthrough_pc_s2_q <= fallthrough_pc_s1_q;
       cut_next_pc_s2_q    <= cut_next_pc_s1;
+      snap_s2_q           <= snap_s1_q;
+      slot_target_s2_q    <= slot_target_s1;
+      push_pc_s2_q        <= push_pc_s1;
+      ras_valid_s2_q      <= ras_pred_s1_valid_i;
+      ras_top_s2_q        <= ras_pred_s1_target_i;
     end
   end
 
@@ -261,8 +342,11 @@ module dbp_pred
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_cond_s2[slot] = slot_s2_q[slot].valid & (slot_s2_q[slot].kind == CfiCond);
-      slot_cond_taken_s2[slot] = bim_taken_s2_q[slot];
-      slot_target_s2[slot] = slot_s2_q[slot].target;
+      loop_used_s2[slot] = slot_cond_s2[slot] & loop_pred_s2_i[slot].hit
+                         & loop_pred_s2_i[slot].confident;
+      slot_cond_taken_s2[slot] = loop_used_s2[slot] ? loop_pred_s2_i[slot].taken
+                                                    : tage_pred_s2_i.taken[slot];
+      slot_target_s2[slot] = slot_target_s2_q[slot];
       slot_taken_s2[slot] = slot_cond_s2[slot] ? slot_cond_taken_s2[slot] : slot_s2_q[slot].valid;
     end
   end
@@ -330,11 +414,56 @@ module dbp_pred
 
   // Training meta as looked up
   always_comb begin
-    meta_s2          = '0;
-    meta_s2.start_pc = start_pc_s2_q;
-    meta_s2.btb.slot = slot_s2_q;
-    meta_s2.bim.ctr  = bim_row_s2_q;
+    meta_s2            = '0;
+    meta_s2.start_pc   = start_pc_s2_q;
+    meta_s2.btb.slot   = slot_s2_q;
+    meta_s2.bim.ctr    = bim_row_s2_q;
+    meta_s2.tage       = tage_pred_s2_i.meta;
+    meta_s2.loop.used  = loop_used_s2;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      meta_s2.loop.taken[slot] = loop_pred_s2_i[slot].taken;
+    end
   end
+
+  // Restore the history on an override and shift the final bits
+  assign pred_hist_s2_override_o = override_s2;
+  assign pred_hist_s2_snap_o     = snap_s2_q;
+  assign pred_hist_s2_bits_o     = pred_s2.hist;
+
+  // Conditional slots reached by the final block train the loop counts
+  assign slot_reached_s2 = {~slot_taken_s2[0], 1'b1};
+
+  assign pred_loop_s2_valid_o  = advance_s2;
+  assign pred_loop_s2_update_o = slot_cond_s2 & slot_reached_s2 & {NumSlots{advance_s2}};
+  assign pred_loop_s2_taken_o  = slot_cond_taken_s2;
+
+  // Return stack operation of the slot that ends the block
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      case (slot_s2_q[slot].kind)
+        CfiCall:    slot_ras_op_s2[slot] = RasPush;
+        CfiRet:     slot_ras_op_s2[slot] = RasPop;
+        CfiPopPush: slot_ras_op_s2[slot] = RasPopPush;
+        default:    slot_ras_op_s2[slot] = RasNone;
+      endcase
+    end
+  end
+
+  always_comb begin
+    pred_ras_s2_op_o      = RasNone;
+    pred_ras_s2_push_pc_o = push_pc_s2_q[0];
+    if (end_sel_s2[EndSlot0]) begin
+      pred_ras_s2_op_o = slot_ras_op_s2[0];
+    end else if (end_sel_s2[EndSlot1]) begin
+      pred_ras_s2_op_o      = slot_ras_op_s2[1];
+      pred_ras_s2_push_pc_o = push_pc_s2_q[1];
+    end
+  end
+
+  // The stack squashes a restarted block itself, which keeps the late squash off
+  // its slot write enables
+  assign pred_ras_s2_valid_o = valid_s2_q;
+  assign pred_ras_s2_idx_o   = idx_s2_q;
 
   assign pred_ftq_s2_o.valid    = advance_s2;
   assign pred_ftq_s2_o.idx      = idx_s2_q;
@@ -356,9 +485,17 @@ module dbp_pred
 
   always_ff @(posedge clk_i) begin
     if (advance_s2) begin
-      idx_s3_q   <= idx_s2_q;
-      final_s3_q <= final_s2;
-      meta_s3_q  <= meta_s2;
+      idx_s3_q              <= idx_s2_q;
+      final_s3_q            <= final_s2;
+      meta_s3_q             <= meta_s2;
+      snap_s3_q             <= snap_s2_q;
+      layout_s3_q.valid     <= final_s2.slot_valid;
+      layout_s3_q.offset    <= final_s2.slot_offset;
+      layout_s3_q.cond      <= slot_cond_s2;
+      obs_s3_q.folds        <= snap_s2_q.folds;
+      obs_s3_q.ras_valid    <= ras_valid_s2_q;
+      obs_s3_q.ras_top      <= ras_top_s2_q;
+      obs_s3_q.loop_used    <= loop_used_s2;
     end
   end
 
@@ -366,5 +503,9 @@ module dbp_pred
   assign pred_ftq_s3_o.idx        = idx_s3_q;
   assign pred_ftq_s3_o.final_pred = final_s3_q;
   assign pred_ftq_s3_o.meta       = meta_s3_q;
+
+  assign pred_hist_s3_snap_o   = snap_s3_q;
+  assign pred_hist_s3_layout_o = layout_s3_q;
+  assign pred_obs_s3_o         = obs_s3_q;
 
 endmodule

@@ -60,6 +60,37 @@ module dbp_top
   logic ftq_upd_u3_valid;
   ftq_idx_t ftq_upd_u3_idx;
   err_event_t ftq_err;
+  restore_t ftq_restore;
+
+  hist_bits_t pred_hist_s0_bits;
+  hist_snap_t hist_pred_s0_snap;
+  logic pred_hist_s2_override;
+  hist_snap_t pred_hist_s2_snap;
+  hist_bits_t pred_hist_s2_bits;
+  hist_snap_t pred_hist_s3_snap;
+  slot_layout_t pred_hist_s3_layout;
+
+  logic [NumSlots-1:0] pred_tage_s1_bim_taken;
+  tage_s2_t tage_pred_s2;
+
+  logic pred_loop_s1_valid;
+  pc_t pred_loop_s1_pc;
+  loop_s2_t loop_pred_s2;
+  logic pred_loop_s2_valid;
+  logic [NumSlots-1:0] pred_loop_s2_update;
+  logic [NumSlots-1:0] pred_loop_s2_taken;
+
+  logic ras_pred_s1_valid;
+  pc_t ras_pred_s1_target;
+  logic pred_ras_s2_valid;
+  ftq_idx_t pred_ras_s2_idx;
+  ras_op_e pred_ras_s2_op;
+  pc_t pred_ras_s2_push_pc;
+  pc_t ras_top;
+  logic [RasCountWidth-1:0] ras_count;
+
+  block_obs_t pred_obs_s3;
+  table_events_t table_events;
 
   // Read by the testbench through the hierarchy
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,7 +127,98 @@ module dbp_top
     .bim_pred_s1_i        (bim_pred_s1),
     .pred_ftq_s1_o        (pred_ftq_s1),
     .pred_ftq_s2_o        (pred_ftq_s2),
-    .pred_ftq_s3_o        (pred_ftq_s3)
+    .pred_ftq_s3_o        (pred_ftq_s3),
+    .pred_hist_s0_bits_o      (pred_hist_s0_bits),
+    .hist_pred_s0_snap_i      (hist_pred_s0_snap),
+    .pred_hist_s2_override_o  (pred_hist_s2_override),
+    .pred_hist_s2_snap_o      (pred_hist_s2_snap),
+    .pred_hist_s2_bits_o      (pred_hist_s2_bits),
+    .pred_hist_s3_snap_o      (pred_hist_s3_snap),
+    .pred_hist_s3_layout_o    (pred_hist_s3_layout),
+    .pred_tage_s1_bim_taken_o (pred_tage_s1_bim_taken),
+    .tage_pred_s2_i           (tage_pred_s2),
+    .pred_loop_s1_valid_o     (pred_loop_s1_valid),
+    .pred_loop_s1_pc_o        (pred_loop_s1_pc),
+    .loop_pred_s2_i           (loop_pred_s2),
+    .pred_loop_s2_valid_o     (pred_loop_s2_valid),
+    .pred_loop_s2_update_o    (pred_loop_s2_update),
+    .pred_loop_s2_taken_o     (pred_loop_s2_taken),
+    .ras_pred_s1_valid_i      (ras_pred_s1_valid),
+    .ras_pred_s1_target_i     (ras_pred_s1_target),
+    .pred_ras_s2_valid_o      (pred_ras_s2_valid),
+    .pred_ras_s2_idx_o        (pred_ras_s2_idx),
+    .pred_ras_s2_op_o         (pred_ras_s2_op),
+    .pred_ras_s2_push_pc_o    (pred_ras_s2_push_pc),
+    .pred_obs_s3_o            (pred_obs_s3)
+  );
+
+  // Global history
+  dbp_hist u_hist (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_n),
+    .pred_hist_s0_fire_i     (pred_ftq_s0_fire),
+    .pred_hist_s0_bits_i     (pred_hist_s0_bits),
+    .hist_pred_s0_snap_o     (hist_pred_s0_snap),
+    .pred_hist_s2_override_i (pred_hist_s2_override),
+    .pred_hist_s2_snap_i     (pred_hist_s2_snap),
+    .pred_hist_s2_bits_i     (pred_hist_s2_bits),
+    .pred_hist_s3_valid_i    (pred_ftq_s3.valid),
+    .pred_hist_s3_idx_i      (pred_ftq_s3.idx),
+    .pred_hist_s3_snap_i     (pred_hist_s3_snap),
+    .pred_hist_s3_layout_i   (pred_hist_s3_layout),
+    .ftq_hist_restore_i      (ftq_restore)
+  );
+
+  // TAGE direction predictor
+  dbp_tage u_tage (
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_n),
+    .sweep_busy_i             (sweep_busy),
+    .sweep_row_i              (sweep_row),
+    .pred_tage_s0_pc_i        (pred_s0_pc),
+    .hist_tage_s0_folds_i     (hist_pred_s0_snap.folds),
+    .pred_tage_s1_bim_taken_i (pred_tage_s1_bim_taken),
+    .tage_pred_s2_o           (tage_pred_s2),
+    .ftq_tage_u1_i            (ftq_upd_u1),
+    .tage_alloc_o             (table_events.tage_alloc),
+    .tage_alloc_fail_o        (table_events.tage_alloc_fail),
+    .tage_useful_reset_o      (table_events.tage_useful_reset)
+  );
+
+  // Loop predictor
+  dbp_loop u_loop (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .sweep_busy_i          (sweep_busy),
+    .pred_loop_s1_valid_i  (pred_loop_s1_valid),
+    .pred_loop_s1_pc_i     (pred_loop_s1_pc),
+    .btb_loop_s1_i         (btb_pred_s1),
+    .loop_pred_s2_o        (loop_pred_s2),
+    .pred_loop_s2_valid_i  (pred_loop_s2_valid),
+    .pred_loop_s2_update_i (pred_loop_s2_update),
+    .pred_loop_s2_taken_i  (pred_loop_s2_taken),
+    .pred_loop_s3_valid_i  (pred_ftq_s3.valid),
+    .pred_loop_s3_idx_i    (pred_ftq_s3.idx),
+    .ftq_loop_restore_i    (ftq_restore),
+    .ftq_loop_u1_i         (ftq_upd_u1),
+    .loop_alloc_o          (table_events.loop_alloc)
+  );
+
+  // Return address stack
+  dbp_ras u_ras (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_n),
+    .ras_pred_s1_valid_o   (ras_pred_s1_valid),
+    .ras_pred_s1_target_o  (ras_pred_s1_target),
+    .pred_ras_s2_valid_i   (pred_ras_s2_valid),
+    .pred_ras_s2_idx_i     (pred_ras_s2_idx),
+    .pred_ras_s2_op_i      (pred_ras_s2_op),
+    .pred_ras_s2_push_pc_i (pred_ras_s2_push_pc),
+    .ftq_ras_restore_i     (ftq_restore),
+    .ftq_ras_u1_i          (ftq_upd_u1),
+    .ras_top_o             (ras_top),
+    .ras_count_o           (ras_count),
+    .ras_underflow_o       (table_events.ras_underflow)
   );
 
   // Main BTB
@@ -150,6 +272,7 @@ module dbp_top
     .ftq_upd_u2_idx_o         (ftq_upd_u2_idx),
     .ftq_upd_u3_valid_o       (ftq_upd_u3_valid),
     .ftq_upd_u3_idx_o         (ftq_upd_u3_idx),
+    .ftq_restore_o            (ftq_restore),
     .ftq_err_o                (ftq_err)
   );
 
@@ -175,12 +298,16 @@ module dbp_top
     trace.s3_valid    = pred_ftq_s3.valid;
     trace.s3_idx      = pred_ftq_s3.idx;
     trace.s3_final    = pred_ftq_s3.final_pred;
+    trace.s3_obs      = pred_obs_s3;
     trace.u2_valid    = ftq_upd_u2_valid;
     trace.u2_idx      = ftq_upd_u2_idx;
     trace.u3_valid    = ftq_upd_u3_valid;
     trace.u3_idx      = ftq_upd_u3_idx;
     trace.sweep_busy  = sweep_busy;
     trace.err         = ftq_err;
+    trace.events      = table_events;
+    trace.ras_top     = ras_top;
+    trace.ras_count   = ras_count;
   end
 
 endmodule
