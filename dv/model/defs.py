@@ -148,9 +148,14 @@ class FinalPred:
 
 @dataclass(frozen=True)
 class Meta:
+    """Training meta, plus the history before the block's bits for a redirect."""
+
     start_pc: int
     slots: tuple = (EMPTY_SLOT, EMPTY_SLOT)
     bim_ctrs: tuple = (BIM_CTR_INIT,) * CHUNK_HALFWORDS
+    tage: object = None
+    loop: object = None
+    history: int = 0
 
 
 # Port payloads

@@ -3,84 +3,94 @@
 module dbp_tb
   import dbp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    // The build keeps the design private, so only these ports reach the bench
+    /* verilator public_flat_rw_on */
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Fetch requests
-  output logic                   req_valid_o,
-  input  logic                   req_ready_i,
-  output logic [FtqIdxWidth-1:0] req_idx_o,
-  output logic [    PcWidth-1:0] req_start_pc_o,
-  output logic [OffsetWidth-1:0] req_end_offset_o,
-  output logic                   req_taken_o,
-  output logic [    PcWidth-1:0] req_next_pc_o,
+    // Fetch requests
+    output logic                   req_valid_o,
+    input  logic                   req_ready_i,
+    output logic [FtqIdxWidth-1:0] req_idx_o,
+    output logic [    PcWidth-1:0] req_start_pc_o,
+    output logic [OffsetWidth-1:0] req_end_offset_o,
+    output logic                   req_taken_o,
+    output logic [    PcWidth-1:0] req_next_pc_o,
 
-  // Fetch flush
-  output logic                   flush_valid_o,
-  output logic [FtqIdxWidth-1:0] flush_idx_o,
+    // Fetch flush
+    output logic                   flush_valid_o,
+    output logic [FtqIdxWidth-1:0] flush_idx_o,
 
-  // Redirect
-  input  logic                   redirect_valid_i,
-  output logic                   redirect_ready_o,
-  input  logic [FtqIdxWidth-1:0] redirect_idx_i,
-  input  logic [OffsetWidth-1:0] redirect_offset_i,
-  input  logic [            2:0] redirect_kind_i,
-  input  logic                   redirect_taken_i,
-  input  logic                   redirect_rvc_i,
-  input  logic                   redirect_replay_i,
-  input  logic                   redirect_empty_i,
-  input  logic [    PcWidth-1:0] redirect_target_i,
+    // Redirect
+    input  logic                   redirect_valid_i,
+    output logic                   redirect_ready_o,
+    input  logic [FtqIdxWidth-1:0] redirect_idx_i,
+    input  logic [OffsetWidth-1:0] redirect_offset_i,
+    input  logic [            2:0] redirect_kind_i,
+    input  logic                   redirect_taken_i,
+    input  logic                   redirect_rvc_i,
+    input  logic                   redirect_replay_i,
+    input  logic                   redirect_empty_i,
+    input  logic [    PcWidth-1:0] redirect_target_i,
 
-  // Commit
-  input  logic                   commit_valid_i,
-  output logic                   commit_ready_o,
-  input  logic [FtqIdxWidth-1:0] commit_idx_i,
-  input  logic [           15:0] commit_cond_mask_i,
-  input  logic                   commit_cfi_valid_i,
-  input  logic [OffsetWidth-1:0] commit_cfi_offset_i,
-  input  logic [            2:0] commit_cfi_kind_i,
-  input  logic                   commit_cfi_rvc_i,
-  input  logic [    PcWidth-1:0] commit_cfi_target_i,
+    // Commit
+    input  logic                   commit_valid_i,
+    output logic                   commit_ready_o,
+    input  logic [FtqIdxWidth-1:0] commit_idx_i,
+    input  logic [           15:0] commit_cond_mask_i,
+    input  logic                   commit_cfi_valid_i,
+    input  logic [OffsetWidth-1:0] commit_cfi_offset_i,
+    input  logic [            2:0] commit_cfi_kind_i,
+    input  logic                   commit_cfi_rvc_i,
+    input  logic [    PcWidth-1:0] commit_cfi_target_i,
 
-  // Register port
-  input  logic        apb_psel_i,
-  input  logic        apb_penable_i,
-  input  logic        apb_pwrite_i,
-  input  logic [11:0] apb_paddr_i,
-  input  logic [31:0] apb_pwdata_i,
-  output logic [31:0] apb_prdata_o,
-  output logic        apb_pready_o,
-  output logic        apb_pslverr_o,
+    // Register port
+    input  logic        apb_psel_i,
+    input  logic        apb_penable_i,
+    input  logic        apb_pwrite_i,
+    input  logic [11:0] apb_paddr_i,
+    input  logic [31:0] apb_pwdata_i,
+    output logic [31:0] apb_prdata_o,
+    output logic        apb_pready_o,
+    output logic        apb_pslverr_o,
 
-  // Observation points
-  output logic                   trace_s0_fire_o,
-  output logic [FtqIdxWidth-1:0] trace_s0_idx_o,
-  output logic                   trace_s2_override_o,
-  output logic                   trace_s3_valid_o,
-  output logic [FtqIdxWidth-1:0] trace_s3_idx_o,
-  output logic [    PcWidth-1:0] trace_s3_start_pc_o,
-  output logic [    PcWidth-1:0] trace_s3_next_pc_o,
-  output logic [OffsetWidth-1:0] trace_s3_end_offset_o,
-  output logic                   trace_s3_taken_o,
-  output logic [            1:0] trace_s3_hist_count_o,
-  output logic [   NumSlots-1:0] trace_s3_hist_bits_o,
-  output logic                   trace_s3_slot0_valid_o,
-  output logic [OffsetWidth-1:0] trace_s3_slot0_offset_o,
-  output logic [            2:0] trace_s3_slot0_kind_o,
-  output logic                   trace_s3_slot0_taken_o,
-  output logic                   trace_s3_slot1_valid_o,
-  output logic [OffsetWidth-1:0] trace_s3_slot1_offset_o,
-  output logic [            2:0] trace_s3_slot1_kind_o,
-  output logic                   trace_s3_slot1_taken_o,
-  output logic                   trace_u2_valid_o,
-  output logic [FtqIdxWidth-1:0] trace_u2_idx_o,
-  output logic                   trace_u3_valid_o,
-  output logic [FtqIdxWidth-1:0] trace_u3_idx_o,
-  output logic                   trace_sweep_busy_o,
-  output logic                   trace_err_redirect_valid_o,
-  output logic [FtqIdxWidth-1:0] trace_err_redirect_idx_o,
-  output logic                   trace_err_commit_valid_o,
-  output logic [FtqIdxWidth-1:0] trace_err_commit_idx_o
+    // Observation points
+    output logic                              trace_s0_fire_o,
+    output logic          [  FtqIdxWidth-1:0] trace_s0_idx_o,
+    output logic                              trace_s2_override_o,
+    output logic                              trace_s3_valid_o,
+    output logic          [  FtqIdxWidth-1:0] trace_s3_idx_o,
+    output logic          [      PcWidth-1:0] trace_s3_start_pc_o,
+    output logic          [      PcWidth-1:0] trace_s3_next_pc_o,
+    output logic          [  OffsetWidth-1:0] trace_s3_end_offset_o,
+    output logic                              trace_s3_taken_o,
+    output logic          [              1:0] trace_s3_hist_count_o,
+    output logic          [     NumSlots-1:0] trace_s3_hist_bits_o,
+    output logic                              trace_s3_slot0_valid_o,
+    output logic          [  OffsetWidth-1:0] trace_s3_slot0_offset_o,
+    output logic          [              2:0] trace_s3_slot0_kind_o,
+    output logic                              trace_s3_slot0_taken_o,
+    output logic                              trace_s3_slot1_valid_o,
+    output logic          [  OffsetWidth-1:0] trace_s3_slot1_offset_o,
+    output logic          [              2:0] trace_s3_slot1_kind_o,
+    output logic                              trace_s3_slot1_taken_o,
+    output logic                              trace_u2_valid_o,
+    output logic          [  FtqIdxWidth-1:0] trace_u2_idx_o,
+    output logic                              trace_u3_valid_o,
+    output logic          [  FtqIdxWidth-1:0] trace_u3_idx_o,
+    output logic                              trace_sweep_busy_o,
+    output logic                              trace_err_redirect_valid_o,
+    output logic          [  FtqIdxWidth-1:0] trace_err_redirect_idx_o,
+    output logic                              trace_err_commit_valid_o,
+    output logic          [  FtqIdxWidth-1:0] trace_err_commit_idx_o,
+    output folds_t                            trace_s3_folds_o,
+    output logic                              trace_s3_ras_valid_o,
+    output logic          [      PcWidth-1:0] trace_s3_ras_top_o,
+    output logic          [     NumSlots-1:0] trace_s3_loop_used_o,
+    output table_events_t                     trace_events_o,
+    output logic          [      PcWidth-1:0] trace_ras_top_o,
+    output logic          [RasCountWidth-1:0] trace_ras_count_o
+    /* verilator public_off */
 );
 
   fetch_req_t  fetch_req;
@@ -114,67 +124,74 @@ module dbp_tb
   end
 
   dbp_top u_dut (
-    .clk_i                   (clk_i),
-    .rst_ni                  (rst_ni),
-    .bpu_ifu_req_valid_o     (req_valid_o),
-    .ifu_bpu_req_ready_i     (req_ready_i),
-    .bpu_ifu_req_o           (fetch_req),
-    .bpu_ifu_flush_valid_o   (flush_valid_o),
-    .bpu_ifu_flush_idx_o     (flush_idx_o),
-    .exu_bpu_redirect_valid_i(redirect_valid_i),
-    .bpu_exu_redirect_ready_o(redirect_ready_o),
-    .exu_bpu_redirect_i      (redirect),
-    .rob_bpu_commit_valid_i  (commit_valid_i),
-    .bpu_rob_commit_ready_o  (commit_ready_o),
-    .rob_bpu_commit_i        (commit),
-    .apb_psel_i              (apb_psel_i),
-    .apb_penable_i           (apb_penable_i),
-    .apb_pwrite_i            (apb_pwrite_i),
-    .apb_paddr_i             (apb_paddr_i),
-    .apb_pwdata_i            (apb_pwdata_i),
-    .apb_prdata_o            (apb_prdata_o),
-    .apb_pready_o            (apb_pready_o),
-    .apb_pslverr_o           (apb_pslverr_o)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .bpu_ifu_req_valid_o     (req_valid_o),
+      .ifu_bpu_req_ready_i     (req_ready_i),
+      .bpu_ifu_req_o           (fetch_req),
+      .bpu_ifu_flush_valid_o   (flush_valid_o),
+      .bpu_ifu_flush_idx_o     (flush_idx_o),
+      .exu_bpu_redirect_valid_i(redirect_valid_i),
+      .bpu_exu_redirect_ready_o(redirect_ready_o),
+      .exu_bpu_redirect_i      (redirect),
+      .rob_bpu_commit_valid_i  (commit_valid_i),
+      .bpu_rob_commit_ready_o  (commit_ready_o),
+      .rob_bpu_commit_i        (commit),
+      .apb_psel_i              (apb_psel_i),
+      .apb_penable_i           (apb_penable_i),
+      .apb_pwrite_i            (apb_pwrite_i),
+      .apb_paddr_i             (apb_paddr_i),
+      .apb_pwdata_i            (apb_pwdata_i),
+      .apb_prdata_o            (apb_prdata_o),
+      .apb_pready_o            (apb_pready_o),
+      .apb_pslverr_o           (apb_pslverr_o)
   );
 
   // Unpack the fetch request
-  assign req_idx_o               = fetch_req.idx;
-  assign req_start_pc_o          = fetch_req.start_pc;
-  assign req_end_offset_o        = fetch_req.end_offset;
-  assign req_taken_o             = fetch_req.taken;
-  assign req_next_pc_o           = fetch_req.next_pc;
+  assign req_idx_o                  = fetch_req.idx;
+  assign req_start_pc_o             = fetch_req.start_pc;
+  assign req_end_offset_o           = fetch_req.end_offset;
+  assign req_taken_o                = fetch_req.taken;
+  assign req_next_pc_o              = fetch_req.next_pc;
 
   // Unpack the observation points
-  assign trace                   = u_dut.trace;
-  assign final_pred              = trace.s3_final;
+  assign trace                      = u_dut.trace;
+  assign final_pred                 = trace.s3_final;
 
-  assign trace_s0_fire_o         = trace.s0_fire;
-  assign trace_s0_idx_o          = trace.s0_idx;
-  assign trace_s2_override_o     = trace.s2_override;
-  assign trace_s3_valid_o        = trace.s3_valid;
-  assign trace_s3_idx_o          = trace.s3_idx;
-  assign trace_s3_start_pc_o     = final_pred.start_pc;
-  assign trace_s3_next_pc_o      = final_pred.pred.next_pc;
-  assign trace_s3_end_offset_o   = final_pred.pred.end_offset;
-  assign trace_s3_taken_o        = final_pred.pred.taken;
-  assign trace_s3_hist_count_o   = final_pred.pred.hist.count;
-  assign trace_s3_hist_bits_o    = final_pred.pred.hist.bits;
-  assign trace_s3_slot0_valid_o  = final_pred.slot_valid[0];
-  assign trace_s3_slot0_offset_o = final_pred.slot_offset[0];
-  assign trace_s3_slot0_kind_o   = final_pred.slot_kind[0];
-  assign trace_s3_slot0_taken_o  = final_pred.slot_taken[0];
-  assign trace_s3_slot1_valid_o  = final_pred.slot_valid[1];
-  assign trace_s3_slot1_offset_o = final_pred.slot_offset[1];
-  assign trace_s3_slot1_kind_o   = final_pred.slot_kind[1];
-  assign trace_s3_slot1_taken_o  = final_pred.slot_taken[1];
-  assign trace_u2_valid_o        = trace.u2_valid;
-  assign trace_u2_idx_o          = trace.u2_idx;
-  assign trace_u3_valid_o        = trace.u3_valid;
-  assign trace_u3_idx_o          = trace.u3_idx;
-  assign trace_sweep_busy_o      = trace.sweep_busy;
+  assign trace_s0_fire_o            = trace.s0_fire;
+  assign trace_s0_idx_o             = trace.s0_idx;
+  assign trace_s2_override_o        = trace.s2_override;
+  assign trace_s3_valid_o           = trace.s3_valid;
+  assign trace_s3_idx_o             = trace.s3_idx;
+  assign trace_s3_start_pc_o        = final_pred.start_pc;
+  assign trace_s3_next_pc_o         = final_pred.pred.next_pc;
+  assign trace_s3_end_offset_o      = final_pred.pred.end_offset;
+  assign trace_s3_taken_o           = final_pred.pred.taken;
+  assign trace_s3_hist_count_o      = final_pred.pred.hist.count;
+  assign trace_s3_hist_bits_o       = final_pred.pred.hist.bits;
+  assign trace_s3_slot0_valid_o     = final_pred.slot_valid[0];
+  assign trace_s3_slot0_offset_o    = final_pred.slot_offset[0];
+  assign trace_s3_slot0_kind_o      = final_pred.slot_kind[0];
+  assign trace_s3_slot0_taken_o     = final_pred.slot_taken[0];
+  assign trace_s3_slot1_valid_o     = final_pred.slot_valid[1];
+  assign trace_s3_slot1_offset_o    = final_pred.slot_offset[1];
+  assign trace_s3_slot1_kind_o      = final_pred.slot_kind[1];
+  assign trace_s3_slot1_taken_o     = final_pred.slot_taken[1];
+  assign trace_u2_valid_o           = trace.u2_valid;
+  assign trace_u2_idx_o             = trace.u2_idx;
+  assign trace_u3_valid_o           = trace.u3_valid;
+  assign trace_u3_idx_o             = trace.u3_idx;
+  assign trace_sweep_busy_o         = trace.sweep_busy;
   assign trace_err_redirect_valid_o = trace.err.redirect.valid;
   assign trace_err_redirect_idx_o   = trace.err.redirect.idx;
   assign trace_err_commit_valid_o   = trace.err.commit.valid;
   assign trace_err_commit_idx_o     = trace.err.commit.idx;
+  assign trace_s3_folds_o           = trace.s3_obs.folds;
+  assign trace_s3_ras_valid_o       = trace.s3_obs.ras_valid;
+  assign trace_s3_ras_top_o         = trace.s3_obs.ras_top;
+  assign trace_s3_loop_used_o       = trace.s3_obs.loop_used;
+  assign trace_events_o             = trace.events;
+  assign trace_ras_top_o            = trace.ras_top;
+  assign trace_ras_count_o          = trace.ras_count;
 
 endmodule

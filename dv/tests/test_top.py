@@ -2,11 +2,13 @@
 
 import fcntl
 import hashlib
+import os
 import subprocess
 import sys
 from pathlib import Path
 
 import cocotb
+import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import get_runner
 
@@ -19,7 +21,11 @@ TOPLEVEL = "dbp_tb"
 
 # Lint has its own target, so warnings do not stop the simulation build.
 # Unique X values let +verilator+rand+reset+2 start every flop and memory
-# from random contents.
+# from random contents. The bench reaches the design through the wrapper's
+# ports only, so nothing else is made visible to VPI. Splitting the C++ at
+# 20,000 statements instead of 3,000 gives a fifth of the code. With -O1 the
+# build takes about half a minute, and -O2 would double that to save about
+# a quarter of the run time, which comes out even on eight cores.
 BUILD_ARGS = [
     "--assert",
     "--x-assign",
@@ -29,11 +35,12 @@ BUILD_ARGS = [
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
+    "--no-public-flat-rw",
     "-O3",
     "--output-split",
-    "3000",
+    "20000",
     "-CFLAGS",
-    "-O2",
+    "-O1",
 ]
 
 for path in (TOP_DIR, ROOT / "dv"):
@@ -51,17 +58,38 @@ CASES = [
     ("stream", "random:25", 15000, 305, RANDOM_INIT, []),
     ("directed", "tight_loop", 6000, 201, [], []),
     ("directed", "nested_loops", 12000, 202, [], ["redirect_kind_cond"]),
-    ("directed", "recursion", 12000, 203, [], ["redirect_kind_ret", "redirect_kind_call"]),
-    ("directed", "triples", 12000, 204, [], ["two_history_bits"]),
+    ("directed", "recursion", 12000, 203, [], ["redirect_kind_ret", "redirect_kind_call", "ras_return_btb_target", "ras_overflow"]),
+    ("directed", "triples", 12000, 204, [], ["two_history_bits", "tage_beats_base"]),
     ("directed", "periodic", 12000, 205, [], ["redirect_not_taken"]),
     ("directed", "straddle", 8000, 206, [], ["straddle_start"]),
     ("directed", "alias", 8000, 207, [], ["redirect_split_end", "redirect_kind_none", "btb_invalidate"]),
     ("directed", "indirect", 10000, 208, [], ["redirect_kind_ijump", "redirect_kind_pop_push", "btb_hit_rewrite"]),
     ("directed", "two_slots", 8000, 209, [], ["cut_block", "slot1_taken", "btb_alloc_victim"]),
     ("directed", "buffer_gap", 12000, 210, [], ["btb_buffer_gap_decides", "long_stall"]),
+    ("directed", "fold_zero", 6000, 211, [], ["fold_zero_at_one_width", "tage_provider_tagged"]),
+    ("directed", "alloc_fail", 20000, 212, [], ["tage_alloc_fail"]),
+    ("directed", "same_row", 8000, 213, [], ["redirect_meets_commit_row", "tage_read_meets_write"]),
+    (
+        "directed",
+        "return_stack",
+        12000,
+        214,
+        [],
+        ["ras_wrong_path_push", "ras_wrong_path_undone", "ras_long_call", "ras_pop_push", "ras_checked_nonempty"],
+    ),
+    ("directed", "long_loops", 12000, 215, [], ["loop_override", "loop_beats_tage"]),
+    (
+        "directed",
+        "loop_noisy",
+        12000,
+        216,
+        [],
+        ["loop_override", "loop_beats_tage", "loop_wrong_path_undone", "loop_restore_applies_outcome"],
+    ),
     ("illegal", "random:21", 15000, 301, [], []),
     ("queue_full", "tight_loop", 10000, 302, [], ["redirect_waits_for_commit"]),
     ("queue_full", "random:22", 15000, 306, [], []),
+    ("queue_full", "recursion", 12000, 307, [], ["redirect_queue_full_deep_stack"]),
     ("back_to_back", "random:23", 15000, 303, [], []),
     ("reset_traffic", "random:24", 16000, 304, [], []),
     ("targets", "tight_loop", 4000, 401, [], []),
@@ -107,6 +135,9 @@ def top_build():
         pytest.fail(f"simulation file list {SIM_LIST} is missing")
     BUILD_DIR.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
+
+    # The other workers wait on the lock, so the C++ compile may use every core
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
     with open(BUILD_DIR / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         stamp = build_stamp()

@@ -83,6 +83,23 @@ def test_calls_returns_and_pop_push():
     assert pcs == [BASE, co, co + 1, BASE + 2, BASE + 4, co + 2, co + 4, BASE + 6, BASE + 7]
 
 
+def test_repeat_first_and_next():
+    program = parse("main:\n.rept 2\n c.br .next first\n c.alu\n.endr\n j main\n")
+    assert [program.insts[BASE + step].kind for step in range(5)] == [
+        CfiKind.COND,
+        CfiKind.NONE,
+        CfiKind.COND,
+        CfiKind.NONE,
+        CfiKind.JUMP,
+    ]
+    assert program.insts[BASE].targets == [BASE + 1]
+    path = TruePath(program, 1)
+    outcomes = [path[i].taken for i in range(15) if path[i].kind == CfiKind.COND]
+    assert outcomes == [True, True, False, False, False, False]
+    with pytest.raises(ProgramError):
+        parse(".rept 2\n alu\n")
+
+
 @pytest.mark.parametrize("seed", range(5))
 def test_random_programs_run(seed):
     path = TruePath(random_program(seed), seed)

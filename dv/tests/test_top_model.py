@@ -24,7 +24,9 @@ from model import (  # noqa: E402
     redirect_effect,
 )
 
-CHUNK = 0x1234
+# The swept TAGE entries hold tag 0, so the chunk keeps PC[25:18] nonzero
+# and its blocks miss every tagged table, leaving the bimodal base to predict
+CHUNK = 0x15234
 START = make_pc(CHUNK, 0)
 
 
@@ -360,3 +362,93 @@ def test_allocation_buffer_positions():
     run(Meta(starts[0]), 15, jump_commit(0, 4, 0x180))
     assert btb.events["buffer_rewrite"] == 0
     assert sum(entry.valid for entry in btb.memory[btb_set(starts[0])]) == 2
+
+
+# TAGE, history, return stack and the redirect restore
+
+def tage_hit(model, pc, table, slot, ctr):
+    """Give the block at pc a hit in a tagged table under the current history."""
+    read = model.tage.read(pc, model.history.folds())
+    row, tag = read.rows[table - 1]
+    model.tage.tags[table - 1][row][slot] = tag
+    model.tage.ctrs[table - 1][row][slot] = ctr
+
+
+def test_tagged_provider_overrides_bimodal():
+    model = Predictor()
+    put(model, 4, CfiKind.COND, way=0, target=0x7777)
+    set_counter(model, 4, 0)
+    tage_hit(model, START, 3, 0, 2)
+    final, meta = model.predict(START)
+    assert final.pred.taken and final.pred.next_pc == 0x7777
+    assert meta.tage.slots[0].provider == 3 and meta.tage.slots[0].alt == 0
+    print("a strong T3 entry overrides a not-taken bimodal counter")
+
+
+def test_weak_provider_defers_to_alternate():
+    model = Predictor()
+    put(model, 4, CfiKind.COND, way=0, target=0x7777)
+    set_counter(model, 4, 3)
+    tage_hit(model, START, 2, 0, -1)
+    final, _ = model.predict(START)
+    assert final.pred.taken
+    model.tage.alt_ctr = 7
+    final, _ = model.predict(START)
+    assert not final.pred.taken
+    print("a weak provider takes the bimodal alternate while the counter is 8 or more")
+
+
+def test_history_advances_with_final_bits_only():
+    model = Predictor()
+    put(model, 4, CfiKind.COND, way=0)
+    put(model, 9, CfiKind.COND, way=1, target=0x6000)
+    set_counter(model, 9, 3)
+    final, meta = model.predict(START)
+    model.write_final(0, final, meta)
+    assert (final.pred.hist_count, final.pred.hist_bits) == (2, 0b10)
+    assert model.history.bits == 0b01
+    # The next block hashes with the two new bits, its own bits not yet in
+    _, next_meta = model.predict(make_pc(CHUNK + 1, 0))
+    assert next_meta.history == 0b01
+    print("history holds slot 0's zero then slot 1's one")
+
+
+def test_return_takes_top_of_stack():
+    model = Predictor()
+    put(model, 6, CfiKind.CALL, way=0, target=make_pc(CHUNK + 8, 0))
+    callee = make_pc(CHUNK + 8, 0)
+    put(model, 2, CfiKind.RET, way=0, target=0xABC, pc=callee)
+    final, meta = model.predict(START)
+    model.write_final(0, final, meta)
+    final, meta = model.predict(callee)
+    assert final.pred.next_pc == make_pc(CHUNK, 6) + 2
+    model.write_final(1, final, meta)
+    assert model.ras.count == 0
+    # With the stack empty the BTB target comes back
+    final, _ = model.predict(callee)
+    assert final.pred.next_pc == 0xABC
+    print("a return takes the pushed address, then the BTB target once the stack is empty")
+
+
+def test_redirect_restores_history_and_stack():
+    model = Predictor()
+    put(model, 3, CfiKind.COND, way=0, target=0x5000)
+    put(model, 6, CfiKind.CALL, way=1, target=make_pc(CHUNK + 8, 0))
+    final, meta = model.predict(START)
+    model.write_final(0, final, meta)
+    assert final.pred.taken and final.pred.end_offset == 6
+    assert model.ras.count == 1 and model.history.bits == 0b0
+
+    # Younger wrong-path block pushes again
+    put(model, 1, CfiKind.CALL, way=0, target=0x9000, pc=make_pc(CHUNK + 8, 0))
+    final, meta = model.predict(make_pc(CHUNK + 8, 0))
+    model.write_final(1, final, meta)
+    assert model.ras.count == 2
+
+    # Entry 0's branch was taken: one history bit, no call, entry 1 gone
+    effect, restore = model.redirect(Redirect(0, 3, CfiKind.COND, True, False, 0x5000))
+    assert not effect.voids and [entry.idx for entry in model.queue] == [0]
+    assert model.history.bits == 0b1
+    model.restore(restore)
+    assert model.ras.count == 0
+    print("the redirect shifts the actual bit and undoes both pushes")

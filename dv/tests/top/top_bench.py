@@ -19,7 +19,7 @@ from model import (
 
 from top_backend import Backend, BenchError, Fetch, Knobs, make_rng
 from top_program import TruePath
-from top_scoreboard import Mismatch, Scoreboard
+from top_scoreboard import DEEP_STACK, Mismatch, Scoreboard
 from top_signals import Drive
 
 RESET = "reset"
@@ -38,8 +38,10 @@ class Block:
 
     s0_cycle: int
     seq: int
+    first: bool = False
     override: bool = False
     guess: object = None
+    lookup: object = None
 
 
 class Bench:
@@ -135,6 +137,8 @@ class Bench:
             events.append("override")
         if s.s3_valid:
             events.append(f"s3 {s.s3_idx} {s.s3_final.start_pc << 1:#x}")
+        for name in s.events:
+            events.append(f"event {name}")
         if s.u2_valid:
             events.append(f"u2 {s.u2_idx}")
         if s.u3_valid:
@@ -193,16 +197,22 @@ class Bench:
             self._take_override(cycle)
             squash = True
         self._check_s0(cycle, s, squash, start_bpu, start_commit)
+        self.scoreboard.begin_cycle(cycle)
+        self._check_stages(cycle, s)
         self._check_s3(cycle, s, legal_redirect)
         self._check_update(cycle, s)
         self._check_errors(cycle, s)
         self._check_waits(cycle, s)
+        self._check_events(cycle, s)
+        self._check_stack_state(cycle, s, legal_redirect or start_now)
         if self.started:
             self.stats["cycles"] += 1
 
     def _check_quiet(self, cycle, s, phase):
         if s.req_valid or s.flush_valid or s.s0_fire or s.s3_valid or s.u2_valid or s.u3_valid:
             self.fail(cycle, f"activity during {phase}")
+        if s.events:
+            self.fail(cycle, f"table events {', '.join(s.events)} during {phase}")
         if phase == "reset" and (s.redirect_ready or s.commit_ready):
             self.fail(cycle, "ready high during reset")
 
@@ -325,13 +335,15 @@ class Bench:
             self.fail(cycle, f"redirect of entry {redirect.idx} was meant to be dropped")
         entry, plan = planned
         self._check_final_request(cycle, entry, self.scoreboard.final(redirect.idx))
-        effect = self.scoreboard.redirect(redirect)
+        effect = self.scoreboard.redirect(cycle, redirect)
         if effect.voids != plan.voids:
             self.fail(cycle, "bench and model disagree on whether the redirect voids its entry")
         corrected = seq if effect.voids else seq + 1
         occupancy = start_bpu - self.commit_seq
         if occupancy >= FTQ_DEPTH - 1:
             self.cover["redirect_queue_full"] += 1
+            if self.scoreboard.ras_state()[0] >= DEEP_STACK:
+                self.cover["redirect_queue_full_deep_stack"] += 1
         caught_up = self.fetch_seq >= corrected
         self.bpu_seq = corrected
         self.fetch_seq = min(self.fetch_seq, corrected)
@@ -406,7 +418,7 @@ class Bench:
             self.fail(cycle, f"s0 fired with {free} free entries")
         if s.s0_idx != start_bpu & FTQ_IDX_MASK:
             self.fail(cycle, f"s0 reserved entry {s.s0_idx}, expected {start_bpu & FTQ_IDX_MASK}")
-        self.pipeline.append(Block(cycle, start_bpu))
+        self.pipeline.append(Block(cycle, start_bpu, first=self.first_after_redirect))
         self.s0_by_seq[start_bpu] = cycle
         self.bpu_seq = start_bpu + 1
         self.first_after_redirect = False
@@ -423,9 +435,62 @@ class Bench:
             self.fail(cycle, f"block of entry {block.seq & FTQ_IDX_MASK} did not reach s3")
         if s.s3_idx != block.seq & FTQ_IDX_MASK:
             self.fail(cycle, f"s3 wrote entry {s.s3_idx}, expected {block.seq & FTQ_IDX_MASK}")
-        final = self.scoreboard.s3(cycle, s.s3_idx, s.s3_final)
+        final = self.scoreboard.s3(cycle, s.s3_idx, s.s3_final, s.s3_obs, block)
         self._check_guess(cycle, block, final)
         self._measure_gap(cycle, block, final)
+
+    def _check_stages(self, cycle, s):
+        """The block in s2 updates the speculative state, then the block in s1 reads it."""
+        block = self._block_at(cycle - 2)
+        if block is not None:
+            self.scoreboard.s2(cycle, block)
+        block = self._block_at(cycle - 1)
+        if block is None:
+            return
+        if block.first:
+            self._check_return_stack(cycle, s, block)
+        self.scoreboard.s1(cycle, block)
+
+    def _check_events(self, cycle, s):
+        wrong = self.scoreboard.check_events(cycle, set(s.events))
+        if wrong:
+            details = ", ".join(f"{name} {'seen' if name in s.events else 'expected'}" for name in wrong)
+            self.fail(cycle, f"table events differ from the model: {details}")
+
+    def _check_stack_state(self, cycle, s, redirected):
+        """The return stack on trace, after the updates of the cycle, is the model's.
+
+        A cycle that takes a redirect is left out, because the squashed
+        block in s2 may update the stack before the restore of the next cycle.
+        """
+        if not self.started or redirected:
+            return
+        count, top = self.scoreboard.ras_state()
+        seen_top = s.ras_top if s.ras_count else None
+        if (s.ras_count, seen_top) != (count, top):
+            shown = "-" if top is None else f"{top << 1:#x}"
+            seen = "-" if seen_top is None else f"{seen_top << 1:#x}"
+            self.fail(
+                cycle,
+                f"return stack after the cycle differs from the model: count {s.ras_count} top {seen}, "
+                f"model count {count} top {shown}",
+            )
+
+    def _check_return_stack(self, cycle, s, block):
+        """The first block after a start or redirect sees the correct path's return stack."""
+        count, top = self.scoreboard.ras_state()
+        seen_top = s.ras_top if s.ras_count else None
+        if (s.ras_count, seen_top) != (count, top):
+            shown = "-" if top is None else f"{top << 1:#x}"
+            seen = "-" if seen_top is None else f"{seen_top << 1:#x}"
+            self.fail(
+                cycle,
+                f"return stack seen by the first block after a redirect (entry {block.seq & FTQ_IDX_MASK}) "
+                f"differs from the model: count {s.ras_count} top {seen}, model count {count} top {shown}",
+            )
+        self.cover["ras_checked_after_redirect"] += 1
+        if count:
+            self.cover["ras_checked_nonempty"] += 1
 
     def _check_guess(self, cycle, block, final):
         """The micro-BTB guesses the last final block of a start, or the fall-through."""

@@ -127,10 +127,13 @@ class Harness:
                 "u2": bench.expected_u2,
                 "u3": bench.expected_u3,
                 "error": bench.expected_errors,
+                "table event": bench.scoreboard.pending_events(),
             }
             for name, items in pending.items():
                 if items:
                     raise CheckFailure(f"cycle {self.cycle}: {name} expectations left at the end: {items}")
+        totals = bench.scoreboard.event_counts
+        self.log.info("table events: %s", ", ".join(f"{name} {totals[name]}" for name in sorted(totals)))
 
     def finish(self, cover=()):
         bench = self.bench

@@ -80,7 +80,7 @@ class Program:
         pc = None
         entry_name = None
         stall = 0
-        for number, raw in enumerate(text.splitlines(), start=1):
+        for number, raw in cls._expand(text, name):
             line = re.split(r"[#;]", raw, maxsplit=1)[0].strip()
             while line:
                 match = re.match(r"^([A-Za-z_][\w.]*):\s*(.*)$", line)
@@ -162,6 +162,9 @@ class Program:
                 Selector(inst.behaviour, len(inst.target_names), None)
         for inst in insts.values():
             for target_name in inst.target_names:
+                if target_name == ".next":
+                    inst.targets.append((inst.pc + inst.halfwords) & PC_MASK)
+                    continue
                 if target_name not in labels:
                     raise ProgramError(f"{name}:{inst.line}: unknown label {target_name}")
                 inst.targets.append(labels[target_name])
@@ -170,6 +173,30 @@ class Program:
         else:
             entry = min(insts)
         return cls(name, insts, labels, entry)
+
+    @staticmethod
+    def _expand(text, name):
+        """Numbered lines with each .rept COUNT ... .endr block repeated."""
+        lines = []
+        block = None
+        for number, raw in enumerate(text.splitlines(), start=1):
+            words = re.split(r"[#;]", raw, maxsplit=1)[0].split()
+            if words and words[0] == ".rept":
+                if block is not None:
+                    raise ProgramError(f"{name}:{number}: nested .rept")
+                block = (int(words[1], 0), [])
+            elif words and words[0] == ".endr":
+                if block is None:
+                    raise ProgramError(f"{name}:{number}: .endr without .rept")
+                lines += block[1] * block[0]
+                block = None
+            elif block is not None:
+                block[1].append((number, raw))
+            else:
+                lines.append((number, raw))
+        if block is not None:
+            raise ProgramError(f"{name}: .rept without .endr")
+        return lines
 
     @classmethod
     def load(cls, case_name):
@@ -192,7 +219,7 @@ class Pattern:
             raise ProgramError(f"bad period pattern {text}")
         if kind in ("loop", "exit") and int(arg) < 1:
             raise ProgramError(f"bad count in {text}")
-        if kind not in ("T", "N", "bias", "period", "loop", "exit", "corr", "random"):
+        if kind not in ("T", "N", "first", "bias", "period", "loop", "exit", "corr", "random"):
             raise ProgramError(f"unknown pattern {text}")
 
     def next(self):
@@ -202,6 +229,8 @@ class Pattern:
             return True
         if self.kind == "N":
             return False
+        if self.kind == "first":
+            return count == 0
         if self.kind == "random":
             return self.rng.random() < 0.5
         if self.kind == "bias":

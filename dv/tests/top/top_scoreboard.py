@@ -2,7 +2,19 @@
 
 from collections import Counter, deque
 
-from model import BimWrite, BtbWrite, CfiKind, ModelError, Predictor, bim_row, btb_set
+from model import FTQ_IDX_MASK, BimWrite, BtbWrite, CfiKind, ModelError, Predictor, bim_row, btb_set
+from model.history import TAGE_HIST_LENGTHS, Folds
+from model.ras import RAS_DEPTH, RasOp, return_address
+from model.tage import BASE, TageWrite
+
+# Blocks between a call and its return that count as far apart
+LONG_CALL_BLOCKS = 128
+
+# Return-stack depth that counts as the middle of a recursion
+DEEP_STACK = 8
+
+# Table events that a commit raises, by the update stage that pulses them
+COMMIT_EVENT_STAGES = {"tage_alloc": 2, "tage_alloc_fail": 2, "tage_useful_reset": 2, "loop_alloc": 3}
 
 
 class Mismatch(AssertionError):
@@ -10,25 +22,40 @@ class Mismatch(AssertionError):
 
 
 class Scoreboard:
-    """Keeps the model's table reads and writes in the order the trace reports."""
+    """Keeps the model's reads and writes in the order the trace reports.
+
+    Within one cycle the model runs the stages in the design's order: the
+    loop and return-stack restore of a redirect taken in the cycle before,
+    the s2 update of the block in s2, the s1 reads of the block in s1, the
+    u2 training of a commit, and last the u3 memory writes, which reads from
+    the next cycle on see.
+    """
 
     def __init__(self, log):
         self.log = log
         self.model = Predictor()
         self.pending = deque()
+        self.restores = deque()
         self.finals = {}
         self.next_start = None
         self.blocks = 0
         self.cover = Counter()
         self.archive = Counter()
         self.written = {}
+        self.push_seq = {}
+        self.final_seq = 0
+        self.expected_events = {}
+        self.event_counts = Counter()
 
     def reset(self):
         self.archive.update(self._model_events())
+        self.expected_events.clear()
         self.model.reset()
         self.pending.clear()
+        self.restores.clear()
         self.finals.clear()
         self.written.clear()
+        self.push_seq.clear()
         self.next_start = None
 
     def start(self, target):
@@ -36,32 +63,85 @@ class Scoreboard:
         self.finals.clear()
         self.next_start = target
 
-    # Final prediction at s3, tables as read at s0
+    # Cycle order
 
-    def s3(self, cycle, idx, seen):
-        read_cycle = cycle - 3
+    def begin_cycle(self, cycle):
+        while self.restores and self.restores[0][0] <= cycle:
+            _, restore = self.restores.popleft()
+            self._restore(restore)
+
+    def _restore(self, restore):
+        loop = self.model.loop
+        ras = self.model.ras
+        counts = list(loop.spec_counts)
+        top = (ras.count, ras.read())
+        self.model.restore(restore)
+        if counts != loop.spec_counts:
+            self.cover["loop_wrong_path_undone"] += 1
+        if top != (ras.count, ras.read()):
+            self.cover["ras_wrong_path_undone"] += 1
+        if any(outcome is not None for outcome in restore.loop_outcomes):
+            self.cover["loop_restore_applies_outcome"] += 1
+
+    # Stage s2: speculative state takes the block's final prediction
+
+    def s2(self, cycle, block):
+        lookup = block.lookup
+        count = self.model.ras.count
+        if self.model.speculate(block.seq & FTQ_IDX_MASK, lookup):
+            self._expect_event(cycle, "ras_underflow")
+        if lookup.ras_op == RasOp.PUSH and count == RAS_DEPTH:
+            self.cover["ras_overflow"] += 1
+
+    # Stage s1: every read of the block, memories as they were in s0
+
+    def s1(self, cycle, block):
+        read_cycle = cycle - 1
         self._apply_writes_before(read_cycle)
         if self.next_start is None:
-            raise Mismatch(f"cycle {cycle}: s3 write of entry {idx} before the start")
-        self._count_meetings(read_cycle, self.next_start)
-        expected, meta = self.model.predict(self.next_start)
+            raise Mismatch(f"cycle {cycle}: block in s1 before the start")
+        lookup = self.model.lookup(self.next_start)
+        self._count_meetings(read_cycle, lookup, block.first)
+        block.lookup = lookup
+        self.next_start = lookup.final.pred.next_pc
+        return lookup
+
+    def ras_state(self):
+        """(count, top address) of the model's speculative return stack."""
+        ras = self.model.ras
+        read = ras.read()
+        return ras.count, read.address if read.valid else None
+
+    # Stage s3: the block's record against the model
+
+    def s3(self, cycle, idx, seen, seen_obs, block):
+        lookup = block.lookup
+        if lookup is None or not lookup.speculated:
+            raise Mismatch(f"cycle {cycle}: s3 write of entry {idx} that the model did not see in s1 and s2")
+        expected = lookup.final
         want = expected.fields()
         got = seen.fields()
+        want_obs = lookup.observed.fields()
+        got_obs = seen_obs.fields()
         wrong = [name for name in want if want[name] != got[name]]
-        if wrong:
-            lines = [f"cycle {cycle}: final prediction of entry {idx} differs from the model"]
+        wrong_obs = [name for name in want_obs if want_obs[name] != got_obs[name]]
+        if wrong or wrong_obs:
+            lines = [f"cycle {cycle}: entry {idx} (start {expected.start_pc << 1:#x}) differs from the model"]
             for name in want:
                 marker = "  <--" if name in wrong else ""
                 lines.append(f"    {name:12s} model {want[name]:#x}  seen {got[name]:#x}{marker}")
+            for name in want_obs:
+                marker = "  <--" if name in wrong_obs else ""
+                lines.append(f"    {name:12s} model {want_obs[name]:#x}  seen {got_obs[name]:#x}{marker}")
             raise Mismatch("\n".join(lines))
-        self.model.write_final(idx, expected, meta)
+        self.model.write_final(idx, expected, lookup.meta, lookup)
         self.finals[idx] = expected
-        self.next_start = expected.pred.next_pc
         self.blocks += 1
-        self._count(expected)
+        self.final_seq += 1
+        self._count(expected, lookup, block)
         return expected
 
-    def _count(self, final):
+    def _count(self, final, lookup, block):
         valid = final.slot_valid
         if valid[0] and valid[1]:
             self.cover["two_slots"] += 1
@@ -75,37 +155,104 @@ class Scoreboard:
             if valid[slot]:
                 self.cover[f"slot_kind_{CfiKind(final.slot_kind[slot]).name.lower()}"] += 1
 
+        # Direction sources
+        meta = lookup.meta
+        for slot in range(2):
+            if not valid[slot] or final.slot_kind[slot] != CfiKind.COND:
+                continue
+            info = meta.tage.slots[slot]
+            if lookup.observed.loop_used[slot]:
+                self.cover["loop_override"] += 1
+                if lookup.loop.slots[slot].taken != info.tage_taken:
+                    self.cover["loop_override_differs"] += 1
+            if info.provider != BASE:
+                self.cover["tage_provider_tagged"] += 1
+                if info.tage_taken != info.provider_taken:
+                    self.cover["tage_alt_used"] += 1
+
+        # A busy history window that folds to zero at one width of a table only
+        tables = Folds.unpack(lookup.observed.folds).tables
+        for length, table in zip(TAGE_HIST_LENGTHS, tables):
+            values = (table.idx, table.tag, table.tag_short)
+            ones = bin(meta.history & ((1 << length) - 1)).count("1")
+            if length >= 30 and ones >= 8 and 0 in values and any(values):
+                self.cover["fold_zero_at_one_width"] += 1
+                break
+
+        # Return stack
+        taken_slot = next((slot for slot in range(2) if valid[slot] and final.slot_taken[slot]), None)
+        if taken_slot is not None:
+            kind = final.slot_kind[taken_slot]
+            if kind in (CfiKind.RET, CfiKind.POP_PUSH):
+                if lookup.observed.ras_valid:
+                    self.cover["ras_return_predicted"] += 1
+                    pushed = self.push_seq.get(lookup.observed.ras_top)
+                    if pushed is not None and self.final_seq - pushed > LONG_CALL_BLOCKS:
+                        self.cover["ras_long_call"] += 1
+                else:
+                    self.cover["ras_return_btb_target"] += 1
+                if kind == CfiKind.POP_PUSH and lookup.observed.ras_valid:
+                    self.cover["ras_pop_push"] += 1
+            if lookup.ras_op in (RasOp.PUSH, RasOp.POP_PUSH):
+                address = return_address(final.start_pc, final.slot_offset[taken_slot], meta.slots[taken_slot].rvc)
+                self.push_seq[address] = self.final_seq
+
     @staticmethod
     def _rows(write):
         if isinstance(write, BtbWrite):
-            return ("btb", write.set)
+            return [("btb", write.set)]
         if isinstance(write, BimWrite):
-            return ("bim", write.row)
-        return None
+            return [("bim", write.row)]
+        if isinstance(write, TageWrite):
+            return [(f"tage{write.table + 1}", write.row)]
+        return []
 
-    def _count_meetings(self, read_cycle, start_pc):
+    def _count_meetings(self, read_cycle, lookup, first):
         """Reads of a row in the cycle of its write, or the cycle after."""
-        rows = (("btb", btb_set(start_pc)), ("bim", bim_row(start_pc)))
+        start_pc = lookup.final.start_pc
+        rows = {("btb", btb_set(start_pc)), ("bim", bim_row(start_pc))}
+        rows |= {(f"tage{table + 1}", row) for table, (row, _) in enumerate(lookup.tage_rows)}
         for row in rows:
             if self.written.get(row) == read_cycle - 1:
                 self.cover["read_after_write_same_row"] += 1
+                if first:
+                    self.cover["redirect_meets_commit_row"] += 1
+                if row[0].startswith("tage"):
+                    self.cover["tage_read_after_write"] += 1
         for cycle, writes in self.pending:
-            if cycle == read_cycle and any(self._rows(write) in rows for write in writes):
+            if cycle != read_cycle:
+                continue
+            touched = {row for write in writes for row in self._rows(write)}
+            if touched & rows:
                 self.cover["read_meets_write_same_row"] += 1
+                if first:
+                    self.cover["redirect_meets_commit_row"] += 1
+                if any(row[0].startswith("tage") for row in touched & rows):
+                    self.cover["tage_read_meets_write"] += 1
 
     def final(self, idx):
         return self.finals.get(idx)
 
     # Redirects and commits
 
-    def redirect(self, redirect):
+    def redirect(self, cycle, redirect):
+        ras = self.model.ras
         try:
-            effect = self.model.redirect(redirect)
+            effect, restore = self.model.redirect(redirect)
         except ModelError as error:
             raise Mismatch(str(error)) from None
         if effect.voids:
             self.finals.pop(redirect.idx, None)
         self.next_start = redirect.target
+        self.restores.append((cycle + 1, restore))
+
+        # Wrong-path return-stack operations that the restore undoes
+        if redirect.idx in ras.live:
+            younger = ras.live[ras.live.index(redirect.idx) + 1:]
+            for idx in younger:
+                if idx in ras.slots:
+                    self.cover["ras_wrong_path_push"] += 1
+                    break
         return effect
 
     def start_offset(self, idx):
@@ -114,11 +261,37 @@ class Scoreboard:
 
     def commit(self, cycle, commit):
         try:
-            writes = self.model.commit(commit)
+            result = self.model.commit_entry(commit)
         except ModelError as error:
             raise Mismatch(f"cycle {cycle}: {error}") from None
         self.finals.pop(commit.idx, None)
-        self.pending.append([None, writes])
+        self.pending.append([None, result.writes])
+        if commit.taken_cfi.valid and commit.taken_cfi.kind in (CfiKind.RET, CfiKind.POP_PUSH):
+            self.cover["ras_commit_pop"] += 1
+        for name, value in result.events.items():
+            if value:
+                self._expect_event(cycle + COMMIT_EVENT_STAGES[name] - 2, name)
+        self._count_training(result)
+        if result.events["tage_useful_reset"]:
+            self.cover["tage_useful_reset"] += 1
+        if result.events["tage_alloc_fail"]:
+            self.cover["tage_alloc_fail"] += 1
+        if result.events["tage_alloc"]:
+            self.cover["tage_alloc"] += 1
+        if result.events["loop_alloc"]:
+            self.cover["loop_alloc"] += 1
+
+    def _count_training(self, result):
+        meta = result.meta
+        for slot, outcome in enumerate(result.outcomes):
+            if outcome is None:
+                continue
+            info = meta.tage.slots[slot]
+            base_taken = meta.bim_ctrs[meta.slots[slot].offset] >= 2
+            if info.provider != BASE and info.provider_taken == outcome and base_taken != outcome:
+                self.cover["tage_beats_base"] += 1
+            if meta.loop.used[slot] and meta.loop.taken[slot] == outcome and info.tage_taken != outcome:
+                self.cover["loop_beats_tage"] += 1
 
     def memory_write(self, cycle):
         for item in self.pending:
@@ -132,7 +305,26 @@ class Scoreboard:
             written, writes = self.pending.popleft()
             for write in writes:
                 self.model.apply(write)
-                self.written[self._rows(write)] = written
+                for row in self._rows(write):
+                    self.written[row] = written
+
+    # Table events, one pulse per commit or block at the stage that raises it
+
+    def _expect_event(self, cycle, name):
+        self.expected_events.setdefault(cycle, set()).add(name)
+        self.event_counts[f"model_{name}"] += 1
+
+    def check_events(self, cycle, seen):
+        """Names of the pulses that differ from the model in this cycle."""
+        expected = self.expected_events.pop(cycle, set())
+        for name in seen:
+            self.event_counts[f"seen_{name}"] += 1
+        return sorted(expected.symmetric_difference(seen))
+
+    def pending_events(self):
+        return {cycle: sorted(names) for cycle, names in self.expected_events.items()}
+
+    # Coverage
 
     def _model_events(self):
         counts = Counter()
@@ -140,6 +332,12 @@ class Scoreboard:
             counts[f"btb_{name}"] += value
         for name, value in self.model.bim.events.items():
             counts[f"bim_{name}"] += value
+        for name, value in self.model.tage.events.items():
+            counts[f"tage_model_{name}"] += value
+        for name, value in self.model.loop.events.items():
+            counts[f"loop_model_{name}"] += value
+        for name, value in self.model.ras.events.items():
+            counts[f"ras_model_{name}"] += value
         return counts
 
     def events(self):

@@ -3,6 +3,7 @@
 from dataclasses import dataclass, field
 
 from model import NO_TAKEN_CFI, BlockPred, CfiKind, Commit, ErrKind, FinalPred, Redirect
+from model.predictor import EVENT_NAMES, Observed
 
 
 @dataclass(frozen=True)
@@ -35,8 +36,12 @@ class Sample:
     u2_idx: int = 0
     u3_valid: bool = False
     u3_idx: int = 0
+    s3_obs: Observed | None = None
     sweep_busy: bool = False
     errors: list = field(default_factory=list)
+    events: list = field(default_factory=list)
+    ras_top: int = 0
+    ras_count: int = 0
 
 
 @dataclass
@@ -118,6 +123,13 @@ class Ports:
             sample.s3_idx = int(dut.trace_s3_idx_o.value)
             values = {name: int(handle.value) for name, handle in self.final_handles.items()}
             sample.s3_final = final_from_fields(values)
+            loop_used = int(dut.trace_s3_loop_used_o.value)
+            sample.s3_obs = Observed(
+                folds=int(dut.trace_s3_folds_o.value),
+                ras_valid=bool(dut.trace_s3_ras_valid_o.value),
+                ras_top=int(dut.trace_s3_ras_top_o.value),
+                loop_used=(bool(loop_used & 1), bool(loop_used & 2)),
+            )
         sample.u2_valid = bool(dut.trace_u2_valid_o.value)
         if sample.u2_valid:
             sample.u2_idx = int(dut.trace_u2_idx_o.value)
@@ -130,6 +142,13 @@ class Ports:
             sample.errors.append((ErrKind.REDIRECT_IDX, int(dut.trace_err_redirect_idx_o.value)))
         if dut.trace_err_commit_valid_o.value:
             sample.errors.append((ErrKind.COMMIT_IDX, int(dut.trace_err_commit_idx_o.value)))
+        events = int(dut.trace_events_o.value)
+        if events:
+            # table_events_t holds the first name in its most significant bit
+            top = len(EVENT_NAMES) - 1
+            sample.events = [name for bit, name in enumerate(EVENT_NAMES) if (events >> (top - bit)) & 1]
+        sample.ras_top = int(dut.trace_ras_top_o.value)
+        sample.ras_count = int(dut.trace_ras_count_o.value)
         return sample
 
     def drive(self, drive):
