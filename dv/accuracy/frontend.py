@@ -1,0 +1,293 @@
+"""Block-based decoupled front end at model level, with a choice of direction predictor."""
+
+from collections import Counter, deque
+
+from model.bim import Bimodal
+from model.btb import Btb
+from model.defs import LAST_OFFSET, PC_MASK, CfiKind, Commit, Meta, TakenCfi, make_pc, next_chunk_pc
+from model.history import Folds, GlobalHistory, block_bits, redirect_bits
+from model.tage import Tage, slot_outcomes
+
+COND = int(CfiKind.COND)
+FOLD_KEY_MASK = (1 << 640) - 1
+
+
+class FoldCache:
+    """Folded histories by the newest 640 history bits, which are all that the folds read."""
+
+    def __init__(self, limit=200000):
+        self.limit = limit
+        self.table = {}
+        self.hits = 0
+
+    def get(self, bits):
+        key = bits & FOLD_KEY_MASK
+        folds = self.table.get(key)
+        if folds is None:
+            if len(self.table) >= self.limit:
+                self.table.clear()
+            folds = Folds.of(key)
+            self.table[key] = folds
+        else:
+            self.hits += 1
+        return folds
+
+
+# Direction predictors
+
+class TagePath:
+    """Bimodal base T0 with the six tagged tables, without the loop predictor.
+
+    Organized as in the reference document on TAGE ("TAGE branch predictor", section on
+    structure and prediction), with the rules of the prediction specification.
+    """
+
+    name = "TAGE"
+
+    def __init__(self):
+        self.bim = Bimodal()
+        self.tage = Tage()
+        self.folds = FoldCache()
+
+    def predict(self, start_pc, slots, history):
+        counters = self.bim.read(start_pc)
+        bim_taken = tuple(slot.valid and counters[slot.offset] >= 2 for slot in slots)
+        pred = self.tage.predict(start_pc, self.folds.get(history.bits), bim_taken)
+        return pred.taken, (counters, pred.meta)
+
+    def train(self, start_pc, slots, meta, commit, end_offset):
+        counters, tage_meta = meta
+        for write in self.bim.train(Meta(start_pc, slots, counters), commit):
+            self.bim.apply(write)
+        outcomes = slot_outcomes(slots, end_offset, commit.cond_mask, commit.taken_cfi)
+        writes, _ = self.tage.train(tage_meta, outcomes)
+        for write in writes:
+            self.tage.apply(write)
+
+    def storage_bits(self):
+        tagged = sum(512 * 2 * (tag + 3 + 2) for tag in (8, 9, 10, 11, 12, 13))
+        return 8192 * 2 + tagged
+
+
+class Gshare:
+    """2^16 two-bit counters indexed by the branch PC XOR 16 global history bits.
+
+    Indexed as in the reference document on gshare and speculative global history
+    (section on the shift register and the XOR index), from the same speculative history
+    as the TAGE path.
+    """
+
+    name = "gshare"
+    INDEX_BITS = 16
+    INIT = 1
+
+    def __init__(self):
+        self.mask = (1 << self.INDEX_BITS) - 1
+        self.counters = bytearray([self.INIT]) * (1 << self.INDEX_BITS)
+
+    def _index(self, chunk, offset, history_bits):
+        return (make_pc(chunk, offset) ^ history_bits) & self.mask
+
+    def predict(self, start_pc, slots, history):
+        history_bits = history.bits & self.mask
+        chunk = start_pc >> 4
+        taken = []
+        reads = []
+        for slot in slots:
+            if slot.valid:
+                index = self._index(chunk, slot.offset, history_bits)
+                value = self.counters[index]
+                taken.append(value >= 2)
+                reads.append((slot.offset, index, value))
+            else:
+                taken.append(False)
+        return tuple(taken), (history_bits, reads)
+
+    def train(self, start_pc, slots, meta, commit, end_offset):
+        # Every retired conditional branch trains, slotted ones from their prediction-time counter
+        history_bits, reads = meta
+        chunk = start_pc >> 4
+        outcomes = slot_outcomes(slots, end_offset, commit.cond_mask, commit.taken_cfi)
+        read_at = {}
+        for slot, outcome in zip(slots, outcomes):
+            if outcome is not None:
+                for offset, index, value in reads:
+                    if offset == slot.offset:
+                        read_at[offset] = (index, value)
+        mask = commit.cond_mask
+        taken_cfi = commit.taken_cfi
+        while mask:
+            offset = (mask & -mask).bit_length() - 1
+            mask &= mask - 1
+            taken = taken_cfi.valid and taken_cfi.offset == offset
+            if offset in read_at:
+                index, value = read_at[offset]
+            else:
+                index = self._index(chunk, offset, history_bits)
+                value = self.counters[index]
+            self.counters[index] = min(value + 1, 3) if taken else max(value - 1, 0)
+
+    def storage_bits(self):
+        return 2 << self.INDEX_BITS
+
+
+# Final block prediction, as in the prediction specification
+
+def final_block(start_pc, lookup, directions):
+    slots = lookup.slots
+    taken = [False, False]
+    for position, slot in enumerate(slots):
+        if slot.valid:
+            taken[position] = bool(directions[position]) if slot.kind == CfiKind.COND else True
+    chunk = start_pc >> 4
+    if slots[0].valid and taken[0]:
+        end, block_taken, next_pc = slots[0].offset, True, slots[0].target
+    elif slots[1].valid and taken[1]:
+        end, block_taken, next_pc = slots[1].offset, True, slots[1].target
+    elif lookup.third:
+        step = 1 if slots[1].rvc else 2
+        end, block_taken = slots[1].offset, False
+        next_pc = (make_pc(chunk, slots[1].offset) + step) & PC_MASK
+    else:
+        end, block_taken, next_pc = LAST_OFFSET, False, next_chunk_pc(start_pc)
+    bits = block_bits([(slot.valid, slot.kind, taken[position]) for position, slot in enumerate(slots)])
+    return end, block_taken, next_pc, bits, taken
+
+
+class FrontEnd:
+    """Predicts blocks a fixed number of blocks ahead of their resolution.
+
+    Time counts predicted blocks. A block predicted at time t resolves and commits just
+    before the prediction at t + depth. After a misprediction the front end runs on for
+    depth - 1 blocks, then the redirect restores the block's history snapshot and shifts
+    its actual bits, as in the reference document on gshare and speculative global
+    history (section on updating and repairing the history).
+    """
+
+    def __init__(self, direction, depth=20, wrong_path=True):
+        self.direction = direction
+        self.depth = depth
+        self.wrong_path = wrong_path
+        self.btb = Btb()
+        self.history = GlobalHistory()
+        self.path_history = GlobalHistory()
+        self.time = 0
+        self.inflight = deque()
+        self.stats = Counter()
+
+    def _retire_due(self):
+        inflight = self.inflight
+        while inflight and inflight[0][0] <= self.time:
+            _, start_pc, slots, meta, commit, end_offset = inflight.popleft()
+            for write in self.btb.train(Meta(start_pc, slots), end_offset, commit):
+                self.btb.apply(write)
+            self.direction.train(start_pc, slots, meta, commit, end_offset)
+            self.stats["commits"] += 1
+
+    def _predict(self, start_pc):
+        lookup = self.btb.lookup(start_pc)
+        directions, meta = self.direction.predict(start_pc, lookup.slots, self.history)
+        return lookup, meta, final_block(start_pc, lookup, directions)
+
+    def _wrong_path(self, next_pc, bits):
+        """Blocks predicted past a misprediction until it resolves; they never train."""
+        self.history.shift(bits.count, bits.bits)
+        for _ in range(self.depth - 1):
+            self._retire_due()
+            self.time += 1
+            if self.wrong_path:
+                _, _, (_, _, next_pc, wrong_bits, _) = self._predict(next_pc)
+                self.history.shift(wrong_bits.count, wrong_bits.bits)
+                self.stats["wrong_path_blocks"] += 1
+
+    def run(self, stream, limit=None):
+        pcs, sizes, kinds, takens, nexts = stream.pc, stream.size, stream.kind, stream.taken, stream.next_pc
+        count = len(pcs) if limit is None else min(limit, len(pcs))
+        stats = self.stats
+        position = 0
+        straddle_start = None
+        while position < count:
+            self._retire_due()
+            start_pc = pcs[position] if straddle_start is None else straddle_start
+            straddle_start = None
+            lookup, meta, (end, block_taken, next_pc, bits, slot_taken) = self._predict(start_pc)
+            snapshot = self.history.snapshot()
+            predicted_at = self.time
+            self.time += 1
+            stats["blocks"] += 1
+
+            # Slots reached by the prediction, by offset
+            reached = {}
+            for number, slot in enumerate(lookup.slots):
+                if slot.valid and slot.offset <= end:
+                    reached[slot.offset] = (slot, slot_taken[number])
+
+            # Walk the true path until it leaves the predicted block
+            chunk = start_pc >> 4
+            cond_mask = 0
+            index = position
+            redirect = False
+            while True:
+                pc = pcs[index]
+                offset = pc & 0xF
+                kind = kinds[index]
+                taken = takens[index]
+                entry = reached.get(offset)
+                if kind == COND:
+                    cond_mask |= 1 << offset
+                    stats["cond_branches"] += 1
+                    if entry is None:
+                        guess, source = False, "cond_miss_btb"
+                    elif entry[0].kind == CfiKind.COND:
+                        guess, source = entry[1], "cond_miss_direction"
+                    else:
+                        guess, source = True, "cond_miss_btb"
+                    if guess != bool(taken):
+                        stats[source] += 1
+                if block_taken and offset == end:
+                    redirect = not (taken and nexts[index] == next_pc)
+                    break
+                if taken:
+                    redirect = True
+                    break
+                fall = pc + sizes[index]
+                if index + 1 >= count or (fall >> 4) != chunk or (fall & 0xF) > end:
+                    # A 4-byte instruction at offset 15 ends its chunk, and the next block starts at offset 0
+                    straddle = offset == LAST_OFFSET and sizes[index] == 2 and next_pc == next_chunk_pc(pc)
+                    redirect = block_taken or (next_pc != fall and not straddle)
+                    if straddle and not redirect:
+                        straddle_start = next_pc
+                    break
+                index += 1
+
+            # Commit record of the block as it retires
+            last_offset = pcs[index] & 0xF
+            if takens[index]:
+                taken_cfi = TakenCfi(True, last_offset, CfiKind(kinds[index]), sizes[index] == 1, nexts[index])
+            else:
+                taken_cfi = TakenCfi()
+            commit = Commit(0, cond_mask, taken_cfi)
+            stats["instructions"] += index - position + 1
+
+            if redirect:
+                stats["redirects"] += 1
+                layout = [(slot.valid, slot.offset, slot.kind == CfiKind.COND) for slot in lookup.slots]
+                actual = redirect_bits(layout, last_offset, CfiKind(kinds[index]), bool(takens[index]))
+                self._wrong_path(next_pc, bits)
+                self.history.restore(snapshot)
+                self.history.shift(actual.count, actual.bits)
+                end_offset = last_offset
+            else:
+                actual = bits
+                self.history.shift(bits.count, bits.bits)
+                end_offset = end
+
+            # The history after a redirect must equal the correct path's
+            self.path_history.shift(actual.count, actual.bits)
+            if self.history.bits != self.path_history.bits:
+                raise AssertionError(f"history differs from the correct path after block at {start_pc << 1:#x}")
+
+            self.inflight.append((predicted_at + self.depth, start_pc, lookup.slots, meta, commit, end_offset))
+            position = index + 1
+        return stats
+
