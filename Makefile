@@ -12,10 +12,12 @@ RTL_LIST  := rtl/dbp.f
 MACRO_CELLS  := fakeregfile_128x64 fakeregfile_64x64
 MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/macros/$(cell).v)
 
+TEST_JOBS ?= auto
+
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: ci lint lint-verilator lint-slang test mutants clean
+.PHONY: ci lint lint-verilator lint-slang test mutants accuracy clean
 
 ci: lint test elab mutants
 
@@ -32,12 +34,17 @@ lint-slang:
 # Pytest exits with 5 when it collects nothing, which fails the target
 test:
 	@echo "test: pytest on dv/tests"
-	$(PYTHON) -m pytest -q dv/tests || { status=$$?; \
+	$(PYTHON) -m pytest -q -n $(TEST_JOBS) dv/tests || { status=$$?; \
 	  if [ $$status -eq 5 ]; then echo "test: no tests were collected"; fi; exit $$status; }
 
 mutants:
 	@echo "mutants: $(MUTANT_TABLE)"
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS)
+
+# Prediction accuracy of the model on long traces, outside CI
+accuracy:
+	@echo "accuracy: TAGE path against gshare on the model"
+	$(PYTHON) dv/accuracy/run.py
 
 clean:
 	rm -rf $(BUILD_DIR)
