@@ -36,6 +36,8 @@ module dbp_bim
   logic lookup_en;
   bim_row_t lookup_row_s0;
 
+  logic [NumSlots-1:0] slot_tagged_u1;
+  halfword_mask_t train_mask_u1;
   logic train_valid_u1;
   row_write_t write_u1;
   logic write_valid_u2;
@@ -67,8 +69,29 @@ module dbp_bim
       .wr_mask_i(ram_wr_mask)
   );
 
+  // Leave out the slots whose TAGE provider is a tagged table, which train
+  // that table instead
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_tagged_u1[slot] = ftq_bim_u1_i.meta.btb.slot[slot].valid
+                          && (ftq_bim_u1_i.meta.btb.slot[slot].kind == CfiCond)
+                          && (ftq_bim_u1_i.meta.btb.slot[slot].offset <= ftq_bim_u1_i.end_offset)
+                          && ftq_bim_u1_i.cond_mask[ftq_bim_u1_i.meta.btb.slot[slot].offset]
+                          && (ftq_bim_u1_i.meta.tage.slot[slot].provider != '0);
+    end
+  end
+
+  always_comb begin
+    train_mask_u1 = ftq_bim_u1_i.cond_mask;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (slot_tagged_u1[slot]) begin
+        train_mask_u1[ftq_bim_u1_i.meta.btb.slot[slot].offset] = 1'b0;
+      end
+    end
+  end
+
   // Step the counters read at prediction at the committed branches
-  assign train_valid_u1 = ftq_bim_u1_i.valid && (|ftq_bim_u1_i.cond_mask) && !sweep_busy_i;
+  assign train_valid_u1 = ftq_bim_u1_i.valid && (|train_mask_u1) && !sweep_busy_i;
 
   always_comb begin
     write_u1.row = bim_row(ftq_bim_u1_i.meta.start_pc);
@@ -76,7 +99,7 @@ module dbp_bim
       logic taken;
       taken = ftq_bim_u1_i.taken_cfi.valid && (ftq_bim_u1_i.taken_cfi.offset == offset_t'(o));
       write_u1.ctr[o] = ctr_step(ftq_bim_u1_i.meta.bim.ctr[o], taken);
-      write_u1.mask[o*BimCtrWidth+:BimCtrWidth] = {BimCtrWidth{ftq_bim_u1_i.cond_mask[o]}};
+      write_u1.mask[o*BimCtrWidth+:BimCtrWidth] = {BimCtrWidth{train_mask_u1[o]}};
     end
   end
 
@@ -130,18 +153,18 @@ module dbp_bim
     end
   end
 
-  // Only the branch fields and the bimodal meta train this table
+  // Only the branch fields, the slots and the providers train this table
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_update;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_update = ^{
     ftq_bim_u1_i.idx,
-    ftq_bim_u1_i.end_offset,
     ftq_bim_u1_i.taken_cfi.kind,
     ftq_bim_u1_i.taken_cfi.rvc,
     ftq_bim_u1_i.taken_cfi.target,
     ftq_bim_u1_i.meta.btb,
-    ftq_bim_u1_i.meta.tage
+    ftq_bim_u1_i.meta.tage,
+    ftq_bim_u1_i.meta.loop
   };
 
 endmodule

@@ -2,7 +2,7 @@
 
 from collections import Counter, deque
 
-from model.bim import Bimodal
+from model.bim import Bimodal, base_train_mask
 from model.btb import Btb
 from model.defs import LAST_OFFSET, PC_MASK, CfiKind, Commit, Meta, TakenCfi, make_pc, next_chunk_pc
 from model.history import Folds, GlobalHistory, block_bits, redirect_bits
@@ -57,9 +57,11 @@ class TagePath:
 
     def train(self, start_pc, slots, meta, commit, end_offset):
         counters, tage_meta = meta
-        for write in self.bim.train(Meta(start_pc, slots, counters), commit):
-            self.bim.apply(write)
         outcomes = slot_outcomes(slots, end_offset, commit.cond_mask, commit.taken_cfi)
+        providers = [slot.provider for slot in tage_meta.slots]
+        mask = base_train_mask(commit.cond_mask, slots, outcomes, providers)
+        for write in self.bim.train(Meta(start_pc, slots, counters), commit, mask):
+            self.bim.apply(write)
         writes, _ = self.tage.train(tage_meta, outcomes)
         for write in writes:
             self.tage.apply(write)

@@ -29,6 +29,21 @@ module dbp_bim_checker
     return bim_ctr_t'(value);
   endfunction
 
+  // Offsets that train: committed conditionals but the slots with a tagged provider
+  function automatic halfword_mask_t trained_mask(update_t update);
+    halfword_mask_t mask;
+    mask = update.cond_mask;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (update.meta.btb.slot[slot].valid && (update.meta.btb.slot[slot].kind == CfiCond)
+          && (update.meta.btb.slot[slot].offset <= update.end_offset)
+          && update.cond_mask[update.meta.btb.slot[slot].offset]
+          && (update.meta.tage.slot[slot].provider != '0)) begin
+        mask[update.meta.btb.slot[slot].offset] = 1'b0;
+      end
+    end
+    return mask;
+  endfunction
+
   logic in_reset;
   logic trained_u1;
   update_t update_u2_q;
@@ -53,8 +68,8 @@ module dbp_bim_checker
     end
   end
 
-  assign trained_u1 = ftq_bim_u1_i.valid && (ftq_bim_u1_i.cond_mask != '0);
-  assign trained_u3 = update_u3_q.valid && (update_u3_q.cond_mask != '0);
+  assign trained_u1 = ftq_bim_u1_i.valid && (trained_mask(ftq_bim_u1_i) != '0);
+  assign trained_u3 = update_u3_q.valid && (trained_mask(update_u3_q) != '0);
   assign write_ctr  = ram_wr_data_i;
 
   default clocking cb @(posedge clk_i);
@@ -94,10 +109,10 @@ module dbp_bim_checker
     assign taken = update_u3_q.taken_cfi.valid && (update_u3_q.taken_cfi.offset == offset_t'(o));
     assign expect_ctr = stepped(update_u3_q.meta.bim.ctr[o], taken);
 
-    // Only committed conditional branches are written
+    // Only the committed conditional branches that train the base are written
     a_write_mask :
     assert property ((ram_wr_en_i && !sweep_busy_i) |->
-                     (mask == {BimCtrWidth{update_u3_q.cond_mask[o]}}))
+                     (mask == {BimCtrWidth{trained_mask(update_u3_q)[o]}}))
     else $error("bimodal write mask wrong at offset %0d", o);
 
     // A written counter moved one step from the value read at prediction

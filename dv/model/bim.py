@@ -14,6 +14,18 @@ class BimWrite:
     counters: tuple
 
 
+def base_train_mask(cond_mask, slots, outcomes, providers):
+    """Offsets whose bimodal counter trains: a slot that trains TAGE with a tagged provider is left out.
+
+    outcomes holds per slot None when the slot does not train TAGE, and providers the
+    slot's TAGE provider (0 for the bimodal base).
+    """
+    for slot, outcome, provider in zip(slots, outcomes, providers):
+        if outcome is not None and provider != 0:
+            cond_mask &= ~(1 << slot.offset)
+    return cond_mask
+
+
 class Bimodal:
     def __init__(self):
         self.reset()
@@ -25,11 +37,14 @@ class Bimodal:
     def read(self, start_pc):
         return tuple(self.rows[bim_row(start_pc)])
 
-    def train(self, meta, commit):
+    def train(self, meta, commit, cond_mask=None):
+        """cond_mask, when given, replaces the commit's (see base_train_mask)."""
         taken_cfi = commit.taken_cfi
+        if cond_mask is None:
+            cond_mask = commit.cond_mask
         counters = []
         for offset in range(CHUNK_HALFWORDS):
-            if not (commit.cond_mask >> offset) & 1:
+            if not (cond_mask >> offset) & 1:
                 continue
             taken = taken_cfi.valid and taken_cfi.offset == offset
             value = meta.bim_ctrs[offset]

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from .bim import Bimodal, BimWrite
+from .bim import Bimodal, BimWrite, base_train_mask
 from .btb import Btb, BtbWrite
 from .defs import (
     FTQ_IDX_MASK,
@@ -266,8 +266,10 @@ class Predictor:
         entry = self.queue.pop(0)
         meta = entry.meta
         writes = self.btb.train(meta, entry.end_offset, commit)
-        writes += self.bim.train(meta, commit)
         outcomes = slot_outcomes(meta.slots, entry.end_offset, commit.cond_mask, commit.taken_cfi)
+        providers = [slot.provider for slot in meta.tage.slots]
+        base_mask = base_train_mask(commit.cond_mask, meta.slots, outcomes, providers)
+        writes += self.bim.train(meta, commit, base_mask)
         tage_writes, tage_events = self.tage.train(meta.tage, outcomes)
         writes += tage_writes
         tage_taken = tuple(slot.tage_taken for slot in meta.tage.slots)

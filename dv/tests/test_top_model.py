@@ -452,3 +452,24 @@ def test_redirect_restores_history_and_stack():
     model.restore(restore)
     assert model.ras.count == 0
     print("the redirect shifts the actual bit and undoes both pushes")
+
+
+def test_bimodal_skips_slots_with_a_tagged_provider():
+    """A slot whose provider is a tagged table trains that table only, while a
+    slot with the bimodal provider and an unslotted branch train the base."""
+    from model.bim import base_train_mask
+    from model.defs import Slot
+    from model.tage import slot_outcomes
+
+    slots = (Slot(True, 2, CfiKind.COND), Slot(True, 6, CfiKind.COND))
+    cond_mask = (1 << 2) | (1 << 6) | (1 << 9)
+    taken = TakenCfi(True, 9, CfiKind.COND, False, 0x40)
+    outcomes = slot_outcomes(slots, 9, cond_mask, taken)
+    assert tuple(outcomes) == (False, False)
+    # Slot 0 came from T3, slot 1 from the base
+    assert base_train_mask(cond_mask, slots, outcomes, [3, 0]) == (1 << 6) | (1 << 9)
+    # Both from the base: every committed branch trains
+    assert base_train_mask(cond_mask, slots, outcomes, [0, 0]) == cond_mask
+    # A slot beyond the end offset trains nothing and keeps no bit out
+    outcomes = slot_outcomes(slots, 4, (1 << 2), TakenCfi())
+    assert base_train_mask(1 << 2, slots, outcomes, [0, 5]) == (1 << 2)
