@@ -367,6 +367,14 @@ access completes with ``apb_pslverr_o`` high and ``apb_prdata_o`` zero.
 ``apb_pready_o`` is low while the block is in reset, so no transfer is
 taken during reset.
 
+The register unit will follow this rule for its table-flush command. A
+flush reruns the initialization sweep over every table but leaves the
+history and the return stack alone. Every live entry stays live, so
+redirects and commits of those entries are taken as usual and the return
+stack follows them, but their table training is suppressed. New blocks
+wait in s0 for the sweep, and prediction then resumes from the next PC
+that the PC register holds, with no start redirect.
+
 Requests that meet
 ------------------
 

@@ -73,7 +73,11 @@ Final prediction
 ~~~~~~~~~~~~~~~~
 
 A slot's direction is taken for every kind but ``CfiCond``. A conditional
-slot takes the direction of the bimodal counter at its offset. Then:
+slot takes the loop predictor's direction when that is confident, and
+otherwise the TAGE direction (see `TAGE direction predictor`_), whose base
+is the bimodal counter at the slot's offset. The target of a return or
+pop-then-push slot is the top of the return address stack when the stack
+holds one, and the BTB target otherwise. Then:
 
 .. list-table::
    :header-rows: 1
@@ -98,8 +102,6 @@ slot takes the direction of the bimodal counter at its offset. Then:
      - 15
      - 0
      - {*c* + 1, 0}
-
-Returns take the BTB target until the return address stack is built.
 
 The block's *history bits* are one bit per conditional slot reached, in
 slot order, up to and including the first taken slot: a count of 0, 1 or
@@ -137,10 +139,15 @@ redirect of the entry (see :doc:`interface`).
 Bimodal
 ~~~~~~~
 
-For every offset *o* with ``cond_mask[o]`` set, the direction is taken
-when ``taken_cfi`` is valid with offset *o*. The counter read at prediction
-moves one step towards it, saturating at 0 and 3, and the row is written
-at those offsets only. A commit with an empty mask writes nothing.
+The bimodal table trains at every offset *o* with ``cond_mask[o]`` set,
+except at the offset of a slot that trains TAGE (see `TAGE training`_)
+and whose provider is a tagged table. Such a slot trains its provider
+only, so the bimodal base learns just the branches and histories that no
+tagged entry covers. At each offset that trains, the direction is taken
+when ``taken_cfi`` is valid with offset *o*, the counter read at
+prediction moves one step towards it, saturating at 0 and 3, and the row
+is written at those offsets only. A commit that leaves no offset to train
+writes nothing.
 
 Main BTB
 ~~~~~~~~
@@ -183,6 +190,295 @@ Note that the way recorded at prediction is used even when an older commit
 has replaced it in the meantime. This is the known staleness of training
 with delayed update, and the model does the same.
 
+TAGE direction predictor
+------------------------
+
+The direction of a conditional slot comes from TAGE: the bimodal table is
+its base T0, and six tagged tables T1 to T6 are indexed with growing
+lengths of global history, as in the reference document on TAGE
+("TAGE branch predictor", sections on the tagged components and on
+geometric history lengths). The lengths follow L(i) = (int)(α^(i−1)·L(1)
++ 0.5) with L(1) = 4 and L(6) = 640.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - History length
+     - Tag bits
+   * - T1
+     - 4
+     - 8
+   * - T2
+     - 11
+     - 9
+   * - T3
+     - 30
+     - 10
+   * - T4
+     - 84
+     - 11
+   * - T5
+     - 232
+     - 12
+   * - T6
+     - 640
+     - 13
+
+Each tagged table has 512 rows. A row holds one entry for slot 0 and one
+for slot 1 of the block that indexes it, and each entry is a tag and a
+3-bit signed counter (−4 to 3). A counter predicts taken when it is zero
+or above, and is *weak* at 0 and −1. Every entry also has a 2-bit useful
+counter, held in flops. The initialization sweep writes tag 0 and counter
+−1 to every entry and clears every useful counter.
+
+Global history
+~~~~~~~~~~~~~~
+
+The global history *h* is a sequence of bits, *h*\ :sub:`0` the newest.
+Each block shifts in its history bits (see `Final prediction`_), slot 0's
+bit first. For a length *L* and a width *W* the folded history is
+
+   fold(*L*, *W*) = XOR over *j* from 0 to *L* − 1 of *h*\ :sub:`j` · 2^(*j* mod *W*)
+
+which the hardware keeps in circular registers, as in the reference
+document on TAGE ("folded history"). After reset the history is all zero.
+A table flush leaves the history alone.
+
+Index and tag
+~~~~~~~~~~~~~
+
+For table *i*, with start PC *s* (38 bits), history length *L*\ :sub:`i`
+and tag width *T*\ :sub:`i`:
+
+- index\ :sub:`i` = *s*\[8:0\] XOR *s*\[17:9\] XOR fold(*L*\ :sub:`i`, 9)
+- tag\ :sub:`i` = (*s*\[18 + *T*\ :sub:`i` − 1 : 18\] XOR
+  fold(*L*\ :sub:`i`, *T*\ :sub:`i`) XOR (fold(*L*\ :sub:`i`,
+  *T*\ :sub:`i` − 1) · 2)) mod 2^\ *T*\ :sub:`i`
+
+The history used by a block is the history before its own bits.
+
+Lookup
+~~~~~~
+
+The tables are read in s0 with the indices of the block. For slot *k*,
+table *i* hits when the tag of its slot-*k* entry equals tag\ :sub:`i`.
+The *provider* is the hitting table with the longest history, and the
+*alternate* the next longest hitting table. Where no table hits the
+provider is T0, and where only one hits the alternate is T0. T0 predicts
+with the bimodal counter at the slot's offset.
+
+If the provider is a tagged table with a weak counter, the entry is taken
+as newly allocated, and a 4-bit alternate-use counter decides: at 8 or
+above the slot takes the alternate's prediction, otherwise the
+provider's. Otherwise the slot takes the provider's prediction. The
+alternate-use counter starts at 8. It is read in s1, so a block sees the
+value left by every commit whose u2 came before its s1 cycle.
+
+TAGE training
+~~~~~~~~~~~~~
+
+A slot trains TAGE when it is a conditional slot confirmed by the commit
+(see `Main BTB`_ step 1, with its ``cond_mask`` bit set). Its outcome is
+taken when ``taken_cfi`` is valid at its offset. Slot 0 trains before
+slot 1, so slot 1 sees slot 0's flop-held updates.
+
+1. *Alternate-use counter.* When the provider is a tagged table with a
+   weak counter and the provider's and the alternate's predictions differ,
+   the counter counts up (saturating at 15) if the alternate was right and
+   down (saturating at 0) otherwise.
+2. *Provider counter.* When the provider is a tagged table, its counter
+   as read at prediction moves one step towards the outcome, saturating
+   at −4 and 3, and the entry is written back with its tag.
+3. *Useful counter.* When the provider is a tagged table and the
+   provider's and the alternate's predictions differ, the provider entry's
+   useful counter counts up (saturating at 3) if the provider was right,
+   and down (saturating at 0) otherwise.
+4. *Allocation.* When the TAGE prediction of the slot was wrong and the
+   provider is not T6, every longer table whose slot-*k* entry at its
+   prediction-time index has a useful counter of zero is a candidate.
+   With two or more candidates, bit 0 of the allocation LFSR picks the
+   second shortest when set and the shortest otherwise, and with one the
+   single candidate is taken. The chosen entry is written with
+   tag\ :sub:`i` and a counter of 0 if the outcome was taken or −1 if not,
+   and its useful counter stays zero. With no candidate, the useful
+   counters of the slot-*k* entries of every longer table are decremented
+   (saturating at 0) and the failed-allocation counter counts up. When
+   that 8-bit counter reaches 255 every useful counter of every table is
+   cleared and the counter returns to 0 (a useful-counter reset). The
+   LFSR steps once after every allocation decision, with or without a
+   candidate.
+
+The allocation LFSR is 16 bits, Fibonacci, with taps 16, 14, 13 and 11: a
+step shifts left and brings in bit 15 XOR bit 13 XOR bit 12 XOR bit 10. It
+starts at 0xACE1. Useful counters, the alternate-use counter, the
+failed-allocation counter and the LFSR are flop-held: read in u1, written
+in u2, and forwarded, so every commit sees all earlier ones. The tables
+are written in u3, with one write per table that merges both slots.
+Allocation never overwrites an entry whose useful counter is nonzero.
+
+The training meta of an entry adds, per table, the index and tag computed
+at prediction, and per slot the provider, the alternate, the provider's
+counter as read, the provider's and the alternate's predictions and the
+TAGE prediction.
+
+Speculative history and recovery
+--------------------------------
+
+Every block shifts its history bits at s0 from the micro-BTB's guess. If
+the final block differs, the s2 override restores the block's snapshot and
+shifts the final bits, so every block that reaches s3 was predicted with
+the history of the final blocks before it on its path. A redirect of
+entry *X* restores *X*'s snapshot and shifts *X*'s actual bits: a zero for
+each conditional slot of *X* below the redirect offset, then the
+redirecting instruction's direction if it is a conditional slot of *X*
+(its kind is ``CfiCond`` and a slot of *X* sits at its offset). Replays
+and non-control-flow redirects add only the zeros. A voided entry adds
+nothing, so the history returns to what it was before *X*. Counter tables
+are never rolled back, as in the reference document on gshare and
+speculative global history ("repairing the history").
+
+Loop predictor
+--------------
+
+The loop predictor learns branches that run a fixed number of iterations
+between exits, and overrides TAGE for them once it is confident. It has 32
+fully associative entries. Each holds a valid bit, a 16-bit tag, the loop
+direction (the direction while iterating), a 10-bit trip count, a 10-bit
+committed iteration count, a 10-bit speculative iteration count, a 2-bit
+confidence and a 3-bit age. The tag of a branch at PC *p* (38 bits, the
+branch's own address) is *p*\[15:0\] XOR *p*\[31:16\]. No two valid
+entries share a tag.
+
+Loop prediction
+~~~~~~~~~~~~~~~
+
+In s1 each valid slot of kind ``CfiCond`` searches the entries by tag. A
+hit on an entry with confidence 3 is *confident*, and the slot's loop
+prediction is the exit (the opposite of the loop direction) when the
+entry's speculative count equals its trip count, and the loop direction
+otherwise. In s2 a confident loop prediction replaces the TAGE direction
+of the slot (a *loop override*).
+
+In s2, once the block's final directions are known, the entry that each
+conditional slot reached by the block hit in s1 updates its speculative
+count with that slot's final direction: plus one (saturating at 1,023) for
+the loop direction as the entry holds it in s2, zero for the exit. The
+update applies even if a commit has replaced the entry since s1. The two
+slots of a block lie at different offsets of one chunk, so their tags
+differ and they never hit the same entry. A block in s1 sees the update
+of the block in s2 in the same cycle.
+
+Entries are read in s1, so a block sees every commit whose u2 came before
+its s1 cycle.
+
+Checkpoints and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each block's snapshot is the 32 speculative counts before its own s2
+update, with the index of the entry each slot hit (or none). It is written
+into the loop checkpoint memory at s3. A redirect of entry *X* restores
+*X*'s counts in the cycle after it is taken and applies *X*'s actual
+outcomes to the entries its slots hit: for each conditional slot below the
+redirect offset the outcome is not taken, and for a conditional slot at
+the redirect offset it is the redirect's direction. Each outcome moves the
+count as in s2, comparing with the entry's loop direction at the time of
+the restore. A voided entry applies nothing.
+
+A commit that allocates an entry sets its speculative count to zero in
+u2. When a restore or an s2 update meets such an allocation in one cycle,
+the allocation wins for its entry, because it is newer. Note that a later
+restore can still bring back a count taken before the allocation. This is
+speculation that the next exit repairs, and the model does the same.
+
+The initialization sweep clears every entry and every speculative count.
+The checkpoint memory is not swept.
+
+Loop training
+~~~~~~~~~~~~~
+
+A slot trains the loop predictor when it trains TAGE (a confirmed
+conditional slot). Slot 0 trains before slot 1. The entry is found by tag
+in u1, with forwarding, so a commit sees every earlier one.
+
+On a hit:
+
+- If the outcome equals the loop direction, the committed count counts up.
+  At 1,023 the entry is invalidated instead (the loop is too long).
+- Otherwise (an exit), the confidence counts up (saturating at 3) when the
+  committed count equals the trip count. When it differs, the trip count
+  takes the committed count and the confidence returns to 0. The
+  committed count returns to 0.
+- When the slot took the loop override and the loop prediction was wrong,
+  the entry is invalidated. When it took the override, was right, and the
+  TAGE prediction was wrong, the age counts up (saturating at 7).
+
+On a miss, when the TAGE prediction of the slot was wrong, an entry is
+allocated: the lowest entry that is invalid or has age 0. It gets the
+branch's tag, the loop direction opposite to the outcome, trip, committed
+and speculative counts of 0, confidence 0 and age 7. When every entry is
+valid with a nonzero age, no entry is allocated and every age counts down
+by one.
+
+Return address stack
+--------------------
+
+The return address stack predicts return targets. It follows the
+reference document on the combined BTB, RAS and counter-table predictor,
+including its drop-oldest rule on overflow. A *call* pushes the address of
+the instruction after it ({*c*, offset} + 1 for a 2-byte call, + 2 for a
+4-byte one). A *return* pops. A *pop-then-push* pops and then pushes.
+
+Committed stack
+~~~~~~~~~~~~~~~
+
+The committed stack has 16 entries, a pointer that runs modulo 16 and a
+count that saturates at 16. A commit whose ``taken_cfi`` is a call, return
+or pop-then-push applies it in u2:
+
+- Push: the pointer moves up by one, the entry at the new pointer takes the
+  return address, and the count moves up by one unless it is 16 (the
+  oldest entry is dropped).
+- Pop: with a count of 0 nothing changes. Otherwise the pointer moves down
+  by one and the count down by one.
+
+Speculative stack
+~~~~~~~~~~~~~~~~~
+
+Every queue entry has one return-address slot with a link to the position
+below it. A position is either a queue index, naming that entry's slot, or
+a committed position, naming an entry of the committed stack. The
+speculative top of stack is a position and a count from 0 to 16.
+
+In s2 the block's final prediction applies its own operation, from its
+ending slot (the taken slot, if it is a call, return or pop-then-push):
+
+- Push: the block's slot takes the return address and a link to the
+  current top, the top becomes the block's queue index, and the count
+  moves up by one unless it is 16.
+- Pop: with a count of 0 nothing changes. Otherwise the top becomes the
+  link of the top's slot (for a queue index) or the committed position
+  below (for a committed position), and the count moves down by one.
+
+A return slot predicts the return address at the top of stack, read in
+s1, when the count is above 0, and the BTB target otherwise. A block in
+s1 sees the update of the block in s2 in the same cycle, and the committed
+stack and position changes of every commit whose u2 came before its s1
+cycle. A pop of a block in s2 with a count of 0 raises the
+``ras_underflow`` event in that cycle.
+
+Each block's snapshot is the top and count before its own s2 update, kept
+per queue entry in flops. A redirect of entry *X* restores *X*'s snapshot
+in the cycle after it is taken, and applies *X*'s actual operation: the redirecting instruction's, if it
+is a call, return or pop-then-push, and none otherwise. A voided entry
+applies nothing.
+
+When an entry commits, every queue-index position that names it (the top,
+the slot links and the snapshots) changes to the committed position where
+its push landed, so no queue-index position outlives its entry. A
+committed position is overwritten only by a committed push sixteen levels
+deeper, so a restore is exact.
+
 Ordering of reads and writes
 ----------------------------
 
@@ -213,10 +509,29 @@ comes from the design. Every compared value comes from the model.
    * - ``err``
      - A redirect or a commit was dropped, one report (valid and index)
        for each port
+   * - ``s3_obs``
+     - With ``s3_valid``: the folded histories the block used, the top of
+       the return stack it read in s1 (valid and address), and which slots
+       took the loop override
+   * - ``events``
+     - Table events: TAGE allocation, failed allocation and useful-counter
+       reset, loop allocation, return stack underflow
+   * - ``ras_top``, ``ras_count``
+     - Top of the speculative return stack and its count, after the
+       updates of the cycle
 
 Memories are read in s0 and written in u3. A read in cycle *r* sees every
-write of cycles before *r* and none of cycle *r*. Flop-held training state
-is read and written by commits only, in u1 and u2.
+write of cycles before *r* and none of cycle *r*. Flop-held state is read
+by blocks in s1 (the alternate-use counter, the loop entries and the top
+of the return stack) and written by commits in u2, so a block sees every
+commit whose u2 came before its s1 cycle. The loop counts and the return
+stack take each block's final prediction in s2, and a redirect taken in
+cycle *t* restores them in *t* + 1. The s1 and s2 cycles of a block are two
+and one cycles before its s3 record.
+
+The table events pulse once per commit: ``tage_alloc``,
+``tage_alloc_fail`` and ``tage_useful_reset`` in u2, ``loop_alloc`` in u3.
+``ras_underflow`` pulses in s2.
 
 ``s3_final`` holds the start PC, the block prediction (next PC, end
 offset, taken flag, history bits), and for each slot its valid flag,

@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had not
+taken part in it and worked concrete cases through it. A second review of
+the plan added cases S1 to S4. Row A1 records a later change of a training
+rule, found by the accuracy study, which has not had an independent review
+of its own. Each row gives the failing case, its
+severity, the fix now in the design (or why there is none), and the test or
+run that covers it. A row whose unit is not built yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - After reset the queue is empty, so the first redirect, which carries
+       the start PC, falls outside the live range, is dropped, and the
+       block never starts.
+     - high (hang)
+     - The first redirect after reset is a start. Its index is not
+       checked, it restores nothing, and its block takes entry 0.
+     - Every top-level test starts this way; ``test_ftq`` ``test_start_redirect``
+   * - R2
+     - A function body runs about 128 blocks between its call and its
+       return. The call's queue index is reused by a live block, so a
+       return-stack link names the wrong entry and the restore repeats the
+       error.
+     - high
+     - Before an index is reserved again, every reference to it is
+       switched to its committed-stack position.
+     - ``directed-return_stack-214``, ``queue_full-recursion-307``;
+       ``test_ras_unit`` ``test_long_call``
+   * - R3
+     - A commit changes flop-held training state one cycle before its
+       memory writes. A block that reads the flops later than its memories
+       sees a mix that a model ordered only by s0 would not.
+     - high (false mismatches)
+     - The read stage of each kind of state and the write stage of each
+       commit are fixed in :doc:`prediction`, and the observation points
+       report them.
+     - The scoreboard of every top-level test orders the model by the observation points; ``directed-same_row-213``
+   * - R4
+     - Two slots are predicted not taken and an unslotted branch later in
+       the block redirects taken. The restore would shift three history
+       bits where every path allows two.
+     - high
+     - A branch that was not in a slot adds no history bit, at prediction
+       or on a redirect.
+     - The fold check of every top-level test; ``directed-two_slots-209``
+   * - R5
+     - All 64 entries are live and the youngest redirects. Nothing younger
+       is freed, so the corrected block waits for a commit instead of
+       leaving in two cycles.
+     - high (target)
+     - s0 keeps the last entry for a redirect's corrected block. Only a
+       redirect of the block that took that entry, before any commit,
+       waits, and :doc:`interface` states this limit.
+     - ``queue_full-tight_loop-302``, ``queue_full-recursion-307``; ``test_ftq`` ``test_redirect_queue_full``
+   * - R6
+     - A load at a block's first instruction is replayed. The entry stays
+       live with nothing left to commit, the next commit is refused as out
+       of order, and the queue hangs.
+     - high (hang)
+     - A replay at the start offset voids the entry, and the corrected
+       block reuses its index.
+     - ``test_ftq`` ``test_redirect_kinds``; replays in every random top-level stream
+   * - R7
+     - The redirect restore needs the slot layout and the history bits that
+       leave each folded register, and reading them through the
+       1,024-to-1 select after the checkpoint memory takes about 2.3 ns.
+     - high
+     - The history checkpoint keeps the slot layout and the outgoing bits.
+     - The fold check of every top-level test; ``test_hist``
+   * - R8
+     - ``jalr x1, 0(x5)`` mispredicts. Without a pop-then-push kind the
+       restore applies only a push or only a pop, and the stack ends one
+       level off.
+     - high
+     - Redirect, commit and BTB kinds include pop-then-push.
+     - ``directed-return_stack-214``, ``directed-indirect-208``;
+       ``test_ras_unit`` ``test_pop_then_push``
+   * - R9
+     - The s2 override path (direction select, next-PC select, 38-bit
+       compare, fan-out into the PC mux) is about 25 gate levels.
+     - high (timing)
+     - Provider and alternate select move to s1, and s2 selects
+       precomputed one-bit mismatch flags.
+     - ``make synth`` (layout estimate)
+   * - R10
+     - The useful-counter read-modify-write in one update stage takes
+       about 2.2 ns.
+     - medium (timing)
+     - The update pipeline has four stages with forwarding between
+       consecutive commits.
+     - ``test_tage`` ``test_commit_meets_lookup``; ``make synth``
+   * - S1
+     - A BTB entry left by another process, or a partial-tag alias, marks
+       a non-branch at the block's start as taken. The redirect names the
+       instruction as not a control-flow instruction at the start offset,
+       which voids the entry, so the false slot is never removed and the
+       corrected block hits it again forever.
+     - high (livelock)
+     - A non-replay redirect of kind ``CfiNone`` keeps the instruction in
+       the block and ends the block after it. The entry commits, and
+       training invalidates the unconfirmed slot.
+     - ``directed-alias-207``
+   * - S2
+     - A 4-byte instruction starts at offset 15 of chunk A, so the
+       fall-through block E starts at A + 32 with the instruction's tail.
+       E's first real instruction, at offset 1, traps. The redirect is
+       not at E's start offset, so E stays live with nothing to commit and
+       every later commit is refused.
+     - high (hang)
+     - A replay carries an ``empty`` flag when no earlier instruction of
+       the entry remains, and the flag voids the entry. The fall-through
+       after a straddling instruction is A + 32.
+     - ``directed-straddle-206``; ``test_ftq`` ``test_redirect_kinds``
+   * - S3
+     - A table flush under traffic has no defined effect on live entries
+       or on restart, so the queue, the update pipeline and the backend
+       can each read it differently and the core hangs.
+     - high
+     - Rule for the register unit, stated in :doc:`interface`: a flush
+       keeps every entry live for redirect and commit, suppresses the
+       training of entries predicted before it, and resumes prediction
+       from the held next PC.
+     - Register unit not built yet
+   * - S4
+     - After a redirect the corrected blocks shift up to six history bits
+       before the restored head pointer can read the buffer, while the
+       snapshot holds only four outgoing bits per table.
+     - high
+     - The snapshot keeps six outgoing bits per table for the shifts
+       before the restored head is registered, and every snapshot's
+       outgoing bits are read from the history at the block's own head
+       before its s3 write.
+     - ``test_hist`` ``redirect_four_bits``; the fold check of every
+       top-level test
+   * - A1
+     - With 20 blocks in flight, the bimodal base trained at every
+       conditional branch, including those that a tagged table provided,
+       and the TAGE path gave 23.8% fewer conditional mispredictions than
+       the gshare instead of the required 25%.
+     - medium (target)
+     - The bimodal base trains only at the offsets where it provided the
+       direction and at conditional branches that were not in a slot.
+     - ``make accuracy`` (27.3%); ``test_top_model``
+       ``test_bimodal_skips_slots_with_a_tagged_provider``; the bimodal
+       checker in every top-level test

@@ -1,0 +1,155 @@
+Microarchitecture
+=================
+
+Desert-BPU runs ahead of instruction fetch. Every cycle it predicts one
+fetch block, reserves a fetch target queue (FTQ) entry for it, and hands
+the queue's blocks to the fetch unit. A fast micro-BTB guesses each block
+in the cycle it starts, and the main predictors confirm or override the
+guess two cycles later. Every speculative structure is checkpointed per
+queue entry, so a redirect from execute restores it exactly. The tables
+learn only when the reorder buffer commits a block.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - File
+     - Contents
+   * - Top level
+     - ``dbp_top.sv``
+     - Reset synchronizer, initialization sweep, unit wiring, register
+       port, observation points
+   * - Prediction pipeline
+     - ``dbp_pred.sv``
+     - PC register, next-PC mux, stage valids and squash, final block
+       select and the override compare
+   * - Micro-BTB
+     - ``dbp_ubtb.sv``
+     - 32 entries on start PC, searched in s0, trained from s3
+   * - Main BTB
+     - ``dbp_btb.sv``
+     - 512 sets of 4 ways on four memories, slot ranking in s1, training
+       with valid and pseudo-LRU flops and the allocation buffer
+   * - Bimodal base
+     - ``dbp_bim.sv``
+     - 8,192 two-bit counters in one memory
+   * - TAGE
+     - ``dbp_tage.sv``, ``dbp_tage_train.sv``
+     - Six tagged tables, provider and alternate select in s1, useful
+       counters and allocation in the update pipeline
+   * - History manager
+     - ``dbp_hist.sv``, ``dbp_hist_fold.sv``, ``dbp_hist_window.sv``
+     - 1,024-bit circular history, 18 folded registers, windowed reads of
+       outgoing bits, history checkpoint memory
+   * - Loop predictor
+     - ``dbp_loop.sv``, ``dbp_loop_train.sv``
+     - 32 entries, speculative counts with their checkpoint memory, commit
+       training
+   * - Return address stack
+     - ``dbp_ras.sv``
+     - 16-entry committed stack, one speculative slot per queue entry,
+       per-entry snapshots
+   * - Fetch target queue
+     - ``dbp_ftq.sv``
+     - Pointers, fetch fields, redirect and commit checks, flush, training
+       meta memory and the front of the update pipeline
+   * - Memory wrapper
+     - ``common/dbp_ram_1r1w.sv``
+     - 1R1W with a bit mask, flops up to 4,096 bits, register file macros
+       above
+
+Prediction pipeline
+-------------------
+
+The PC register holds the start of the block in s0. The micro-BTB compares
+it with its 32 entries, and the next-PC mux loads either the hit entry's
+next PC or the start of the next chunk, so a taken micro-BTB hit costs no
+bubble. The same register addresses the BTB, bimodal and TAGE memories,
+whose index hashes are XOR trees of the PC and the folded histories. The
+history manager shifts in the guessed block's history bits in the same
+cycle and hands its state before the shift (the snapshot) to the block.
+
+In s1 the memories return data. The BTB ranks its hits by offset into
+slot 0 and slot 1, TAGE compares tags per table and slot and picks the
+provider and the alternate, the loop predictor searches its tags for each
+conditional slot, and the return stack offers its top. The guess is
+written into the queue and can leave as a fetch request in the same
+cycle.
+
+s2 builds the block for each of the four ways it can end (slot 0 taken,
+slot 1 taken, cut after slot 1, end of chunk) from registered data and
+compares each with the guess before the directions are known. The
+directions only select one of four precomputed mismatch flags, which keeps
+the override path short. On an override s2 loads the PC register, squashes
+s0 and s1, restores the history from the block's snapshot with the final
+bits, and the queue rolls back and flushes fetch. The loop counts and the
+return stack take the final block in s2.
+
+In s3 the block's training meta is written into the queue's meta memory,
+its history snapshot and slot layout into the history checkpoint memory,
+its loop counts into the loop checkpoint memory, and the micro-BTB learns
+the final block.
+
+Redirect path
+-------------
+
+The queue checks a redirect's index against its pointers and hands the
+target to the next-PC mux in the same cycle, so the corrected block is in
+s0 one cycle later and its fetch request leaves two cycles after the
+redirect. The history manager reads the checkpoint in the redirect cycle
+and, in the next cycle, shifts the snapshot by the entry's actual bits and
+bypasses the result into the TAGE hash. It stores six outgoing bits per
+table for the shifts that happen before the restored head pointer is
+registered, and completes every snapshot's outgoing bits from the history
+itself before the s3 write. The loop predictor restores all 32 counts in
+the cycle after the redirect, and the return stack restores its top and
+count from per-entry flops. The queue rewrites the redirected entry one
+cycle late, off the restart path, and forwards the pending end offset to a
+commit of that entry.
+
+Update pipeline
+---------------
+
+A commit is checked and taken in u0, when the queue reads the entry's
+training meta. In u1 each table reads the flop-held rows it needs: BTB
+valid bits and pseudo-LRU, useful counters, loop entries. In u2 each table
+decides its updates and writes its flops, forwarding to the next commit so
+that every commit sees all earlier ones. In u3 the memories are written.
+One commit is taken per cycle.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Rows x bits
+     - Implementation
+   * - BTB ways (4)
+     - 512 x 63
+     - 4 register file macros of 128 x 64 each
+   * - Bimodal
+     - 512 x 32
+     - 4 macros of 128 x 64
+   * - TAGE tables (6)
+     - 512 x 22 to 32
+     - 4 macros of 128 x 64 each
+   * - FTQ training meta
+     - 64 x meta width
+     - macros of 64 x 64
+   * - History checkpoints
+     - 64 x 262
+     - 5 macros of 64 x 64
+   * - Loop checkpoints
+     - 64 x 340
+     - 6 macros of 64 x 64
+
+The wrapper keeps arrays of up to 4,096 bits in flops and maps larger ones
+to the ASAP7 ``fakeregfile`` macros, which have one read and one write
+port and a bit write mask. A read and a write of one row in the same cycle
+return the old row. The project's own simulation models of the macros are
+in ``dv/macros``.

@@ -1,0 +1,120 @@
+# Desert-BPU
+
+Desert-BPU is a decoupled branch prediction unit for a wide RV64GC
+application core, written by hand in SystemVerilog. It predicts one 32-byte
+fetch block per cycle with up to two branches per block, runs ahead of
+instruction fetch through a 64-entry fetch target queue, and recovers its
+global history, return stack and loop counts exactly after every redirect.
+The tables learn only at commit.
+
+```
+                 +--------------------------------------------------+
+   redirect ---->|  FTQ: 64 entries, BPU / fetch / commit pointers  |----> fetch request
+   commit ------>|  fetch fields in flops, training meta memory     |----> fetch flush
+                 +--------+-----------------------+--------------+--+
+                   restart|                 s1..s3|        commit|u1
+                          v                       |              v
+  +---------+   +-------------------+            |    +-------------------+
+  | micro-  |<->| next-PC mux, PC   |   s0 addr  |    | update pipeline   |
+  | BTB 32  |   | s0 s1 s2 s3 valid |------+     |    | u1 flops, u2      |
+  +---------+   | final select,     |      |     |    | decide, u3 memory |
+                | override compare  |      v     |    +---------+---------+
+                +---------+---------+  +--------------------+    |
+                          |            | main BTB 512x4     |<---+
+   +---------------+      |            | bimodal 8K         |<---+
+   | history: 1024 |<---->|            | TAGE T1..T6        |<---+
+   | bits, 18 folds|      |            +--------------------+    |
+   | checkpoints   |      |            | loop predictor 32  |<---+
+   +---------------+      +----------->| return stack 16+64 |<---+
+                                       +--------------------+
+```
+
+## Features
+
+- Micro-BTB of 32 entries that redirects a taken block with no bubble.
+- Main BTB of 2,048 entries (512 sets x 4 ways) on ASAP7 register file
+  macros, with RISC-V call, return and pop-then-push kinds.
+- TAGE over an 8K-entry bimodal base with six 1K-entry tagged tables
+  (history lengths 4 to 640), useful counters, alternate-on-new switch and
+  useful-counter reset by a failed-allocation counter. It overrides the
+  micro-BTB with two bubbles.
+- 1,024-bit circular global history with 18 folded registers,
+  checkpointed per queue entry and restored exactly on a redirect.
+- Loop predictor of 32 entries that overrides TAGE for fixed trip counts,
+  with checkpointed speculative counts.
+- Return address stack of 16 committed entries with drop-oldest overflow
+  and one speculative slot per queue entry, restored exactly.
+- Fetch target queue of 64 entries with a four-stage commit update
+  pipeline.
+
+The interfaces and every prediction and training rule are specified in
+`doc/interface.rst` and `doc/prediction.rst`. `doc/microarchitecture.rst`
+describes the pipeline, `doc/verification.rst` the testbench and
+`doc/design_review.rst` the review of the plan.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | Design, one module per file, `rtl/dbp.f` lists it |
+| `dv/` | Reference model, testbenches, checkers, macro models, mutants, accuracy study |
+| `dv/tests/cases/` | Programs and streams the project writes |
+| `doc/` | Specification and user guide (reStructuredText) |
+| `syn/` | Timing constraints |
+| `tools/` | Everything that names the team's synthesis, layout, simulation and equivalence tools; see `tools/README.rst` |
+
+## Running
+
+`make ci` is the test command. It runs `make lint` (Verilator `-Wall` and
+slang), `make test` (every cocotb test on Verilator, with assertions on),
+`make elab` (the synthesis tool's design rule check) and `make mutants`.
+`.ci/run` installs what these need and calls `make ci`.
+
+`make synth` synthesizes the whole design at the slow corner and
+`make accuracy` runs the accuracy study on the model. Neither is part of
+`make ci`.
+
+## Measured results
+
+Each figure names the make target that measured it. The targets are the
+requirement's, and a figure below its target fails its test.
+
+| Target | Requirement | Measured | Measured by |
+|---|---|---|---|
+| Prediction rate | one block per cycle whenever the queue has room | s0 fired in every cycle with room: 3,490 of 3,490 and 7,109 of 7,109 | `make test` (`targets-tight_loop-401`, `targets-random26-402`) |
+| Micro-BTB taken hit | no bubble | 0 bubbles after 5,650 taken hits | `make test` (same cases) |
+| TAGE override | at most two bubbles | 2 bubbles after each of 1,509 overrides | `make test` (same cases) |
+| Redirect to first corrected fetch | at most two cycles | 2 cycles at most over 734 redirects; two cycles after the freeing commit in the full-queue case that the specification states | `make test` (same cases, `queue_full-tight_loop-302`) |
+| Accuracy, TAGE path against gshare | at least 25% fewer conditional mispredictions | 27.3% fewer over all workloads (16.29 against 22.39 per 1,000 instructions), 27.4% on the RISC-V programs, 26.7% on the synthetic streams, 20 blocks in flight | `make accuracy` |
+| Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 3 ps of worst setup slack, on the s0 path from the PC register into the history manager; 187,633 cells including 61 register file macros, 43,400 µm² in all. The netlist before layout buffers its high-fanout nets shows −822 ps. | `make synth` |
+
+The accuracy study runs on the reference model, which the RTL matches bit
+for bit in every top-level test. The traces come from RISC-V programs in
+`dv/tests/cases/programs/`, compiled with `gcc-riscv64-unknown-elf` and
+run under QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`), which
+stands in for Spike, which is not served here. Synthetic streams add
+correlated branch triples, nested fixed-count loops and deep recursion.
+`make accuracy` needs those two Debian packages.
+
+`make test` runs 189 tests: the top level against the reference model (30
+cases, directed and random on fixed seeds, with backpressure, illegal
+indices, a full queue, back-to-back redirects, reset in mid-traffic and a
+random initial state), the unit testbenches of the fetch target queue and
+TAGE, unit tests of the history manager, loop predictor, return stack and
+memory wrapper, and the model's own tests. The 28 mutants drawn so far
+join `make ci` through `make mutants`.
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Register unit not built | The APB port answers every access with PSLVERR. There are no enables, table-flush command, status, sticky error registers or event counters yet, and no C header. The table events and the error reports exist on the observation points. The rule for the table flush is in `doc/interface.rst`. |
+| No coverage or formal targets yet | They join CI once the register unit runs at the top level. |
+| Two of the 30 mutants not drawn | They belong to the register unit. |
+| No layout run | `make pnr`, the equivalence check and the gate-level test are release steps and have not been run. `make synth` gives the layout estimate, and the netlist paths before buffering are far from closing on high-fanout nets. |
+| Useful-counter reset not reached at the top level | It needs about 255 failed allocations, far more than a top-level test reaches in its run time. The TAGE unit testbench covers it (`test_useful_reset_in_burst`). |
+| Training rule changed after review | The bimodal base now trains only where it provides the direction, which took the accuracy from 23.8% to 27.3%. The change has not had an independent review of its own. |
+| RTL accuracy on short traces not reported | The harness of `make accuracy` drives the model only. The RTL matches the model on every top-level stream, but no accuracy figure is taken from the RTL yet. |
+| Event pulses count commits | A commit that allocates in TAGE or the loop predictor for both slots gives one pulse. |
+| Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
+| Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
