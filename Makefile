@@ -17,7 +17,7 @@ TEST_JOBS ?= auto
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: ci lint lint-verilator lint-slang test mutants accuracy clean
+.PHONY: ci lint lint-verilator lint-slang test mutants accuracy accuracy-loop clean
 
 ci: lint test elab mutants
 
@@ -45,6 +45,11 @@ mutants:
 accuracy:
 	@echo "accuracy: TAGE path against gshare on the model"
 	$(PYTHON) dv/accuracy/run.py
+
+# Loop predictor on the nested-loop workloads of the model, outside CI
+accuracy-loop:
+	@echo "accuracy-loop: TAGE path with and without the loop predictor on the model"
+	$(PYTHON) dv/accuracy/run.py --loop
 
 clean:
 	rm -rf $(BUILD_DIR)

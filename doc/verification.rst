@@ -372,6 +372,22 @@ Targets
 ``targets`` prints the figures. Gaps that include a cycle without room or a
 redirect are left out.
 
+Accuracy
+--------
+
+``make accuracy`` runs the accuracy study on the model: RISC-V programs
+from ``dv/tests/cases/programs`` and synthetic streams, a block-based front
+end that predicts 20 blocks ahead of resolution with speculative history
+and repair, and training at commit. It compares the TAGE path without the
+loop predictor with a gshare of 2^16 two-bit counters under the same
+harness and fails when the TAGE path does not give at least 25% fewer
+conditional mispredictions over all workloads. ``make accuracy-loop``
+reports the same front end with and without the loop predictor on the
+nested-loop workloads, with no target. On the RTL, ``test_top_accuracy``
+runs the nested-loop stream through the top-level testbench and reports
+its conditional mispredictions per 1,000 committed instructions. It fails
+when nothing commits or the loop predictor never overrides.
+
 Cover points
 ------------
 

@@ -6,10 +6,12 @@ from model.bim import Bimodal, base_train_mask
 from model.btb import Btb
 from model.defs import LAST_OFFSET, PC_MASK, CfiKind, Commit, Meta, TakenCfi, make_pc, next_chunk_pc
 from model.history import Folds, GlobalHistory, block_bits, redirect_bits
+from model.loop import LoopPredictor
 from model.tage import Tage, slot_outcomes
 
 COND = int(CfiKind.COND)
 FOLD_KEY_MASK = (1 << 640) - 1
+CHECKPOINT_KEYS = 256
 
 
 class FoldCache:
@@ -35,7 +37,17 @@ class FoldCache:
 
 # Direction predictors
 
-class TagePath:
+class Direction:
+    """Speculative state beyond the global history; none unless a predictor adds it."""
+
+    def speculate(self, key, meta, slot_taken):
+        pass
+
+    def recover(self, key, offset, kind, taken):
+        pass
+
+
+class TagePath(Direction):
     """Bimodal base T0 with the six tagged tables, without the loop predictor.
 
     Organized as in the reference document on TAGE ("TAGE branch predictor", section on
@@ -71,7 +83,39 @@ class TagePath:
         return 8192 * 2 + tagged
 
 
-class Gshare:
+class LoopTagePath(TagePath):
+    """The TAGE path with the loop predictor, whose confident prediction replaces TAGE.
+
+    Trained and recovered as in the block model (dv/model/predictor.py). A block takes its
+    loop checkpoint under key, and a redirect restores the counts from that checkpoint.
+    """
+
+    name = "TAGE+loop"
+
+    def __init__(self):
+        super().__init__()
+        self.loop = LoopPredictor()
+
+    def predict(self, start_pc, slots, history):
+        tage_taken, (counters, tage_meta) = super().predict(start_pc, slots, history)
+        loop = self.loop.lookup(start_pc, slots)
+        return loop.directions(tage_taken), (counters, tage_meta, loop)
+
+    def speculate(self, key, meta, slot_taken):
+        self.loop.update(key, meta[2], slot_taken)
+
+    def recover(self, key, offset, kind, taken):
+        self.loop.restore(key, self.loop.actual_outcomes(key, offset, kind, taken))
+
+    def train(self, start_pc, slots, meta, commit, end_offset):
+        counters, tage_meta, loop = meta
+        super().train(start_pc, slots, (counters, tage_meta), commit, end_offset)
+        outcomes = slot_outcomes(slots, end_offset, commit.cond_mask, commit.taken_cfi)
+        tage_taken = tuple(slot.tage_taken for slot in tage_meta.slots)
+        self.loop.train(start_pc, slots, outcomes, loop.meta(), tage_taken)
+
+
+class Gshare(Direction):
     """2^16 two-bit counters indexed by the branch PC XOR 16 global history bits.
 
     Indexed as in the reference document on gshare and speculative global history
@@ -167,6 +211,8 @@ class FrontEnd:
     """
 
     def __init__(self, direction, depth=20, wrong_path=True):
+        if 2 * depth >= CHECKPOINT_KEYS:
+            raise ValueError(f"depth {depth} needs more than {CHECKPOINT_KEYS} checkpoint keys")
         self.direction = direction
         self.depth = depth
         self.wrong_path = wrong_path
@@ -189,7 +235,9 @@ class FrontEnd:
     def _predict(self, start_pc):
         lookup = self.btb.lookup(start_pc)
         directions, meta = self.direction.predict(start_pc, lookup.slots, self.history)
-        return lookup, meta, final_block(start_pc, lookup, directions)
+        final = final_block(start_pc, lookup, directions)
+        self.direction.speculate(self.time % CHECKPOINT_KEYS, meta, final[4])
+        return lookup, meta, final
 
     def _wrong_path(self, next_pc, bits):
         """Blocks predicted past a misprediction until it resolves; they never train."""
@@ -276,6 +324,9 @@ class FrontEnd:
                 layout = [(slot.valid, slot.offset, slot.kind == CfiKind.COND) for slot in lookup.slots]
                 actual = redirect_bits(layout, last_offset, CfiKind(kinds[index]), bool(takens[index]))
                 self._wrong_path(next_pc, bits)
+                self.direction.recover(
+                    predicted_at % CHECKPOINT_KEYS, last_offset, CfiKind(kinds[index]), bool(takens[index])
+                )
                 self.history.restore(snapshot)
                 self.history.shift(actual.count, actual.bits)
                 end_offset = last_offset

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Conditional-branch accuracy of the TAGE path against a gshare."""
+"""Conditional-branch accuracy of the TAGE path against a gshare.
+
+With --loop, the TAGE path with and without the loop predictor on the nested-loop workloads.
+"""
 
 import argparse
 import hashlib
@@ -17,7 +20,7 @@ for path in (HERE, DV_DIR):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-from frontend import FrontEnd, Gshare, TagePath  # noqa: E402
+from frontend import FrontEnd, Gshare, LoopTagePath, TagePath  # noqa: E402
 from programs import CFLAGS, TraceError, program_sources, program_stream, require_tools  # noqa: E402
 from synthetic import CASES, synthetic_stream  # noqa: E402
 
@@ -25,6 +28,9 @@ PROGRAM_DIR = DV_DIR / "tests" / "cases" / "programs"
 CASE_DIR = DV_DIR / "tests" / "cases"
 TARGET_REDUCTION = 0.25
 PREDICTORS = {"TAGE": TagePath, "gshare": Gshare}
+LOOP_PREDICTORS = {"TAGE": TagePath, "TAGE+loop": LoopTagePath}
+PREDICTOR_CLASSES = {**PREDICTORS, **LOOP_PREDICTORS}
+LOOP_WORKLOADS = ("loops", "matrix", "synthetic:acc_nested_loops")
 
 
 def log(message):
@@ -79,11 +85,14 @@ def run_one(job):
     stream_path, predictor, depth, wrong_path, limit = job
     stream = pickle.loads(Path(stream_path).read_bytes())
     started = time.time()
-    front_end = FrontEnd(PREDICTORS[predictor](), depth=depth, wrong_path=wrong_path)
+    front_end = FrontEnd(PREDICTOR_CLASSES[predictor](), depth=depth, wrong_path=wrong_path)
     stats = front_end.run(stream, limit)
     if isinstance(front_end.direction, TagePath):
         for name, value in front_end.direction.tage.events.items():
             stats[f"tage_{name}"] = value
+    if isinstance(front_end.direction, LoopTagePath):
+        for name, value in front_end.direction.loop.events.items():
+            stats[f"loop_{name}"] = value
     return stream.name, predictor, dict(stats), time.time() - started
 
 
@@ -91,10 +100,10 @@ def mpki(count, instructions):
     return 1000.0 * count / instructions if instructions else 0.0
 
 
-def aggregate(results, names):
+def aggregate(results, names, predictors=PREDICTORS):
     """Mispredictions per thousand instructions over a group of workloads."""
     figures = {}
-    for predictor in PREDICTORS:
+    for predictor in predictors:
         instructions = direction = everything = 0
         for name in names:
             stats = results[(name, predictor)]
@@ -154,6 +163,51 @@ def report(results):
     return overall
 
 
+def report_loop(results):
+    """TAGE path with and without the loop predictor, per workload and over the group."""
+    names = sorted({name for name, _ in results}, key=lambda name: (name.startswith("synthetic"), name))
+    header = (
+        f"{'workload':28} {'instr':>9} {'cond':>8} "
+        f"{'TAGE dir':>9} {'+loop dir':>9} {'change':>8}   "
+        f"{'TAGE all':>9} {'+loop all':>9} {'change':>8}"
+    )
+
+    def line(label, figures, branches=""):
+        tage = figures["TAGE"]
+        loop = figures["TAGE+loop"]
+        log(
+            f"{label:28} {tage[0]:9d} {branches:>8} "
+            f"{tage[1]:9.2f} {loop[1]:9.2f} {change(loop[1], tage[1]):>8}   "
+            f"{tage[2]:9.2f} {loop[2]:9.2f} {change(loop[2], tage[2]):>8}"
+        )
+
+    log("")
+    log("Conditional mispredictions per 1000 instructions (dir: branches in a BTB slot, all: with BTB misses)")
+    log(header)
+    log("-" * len(header))
+    for name in names:
+        line(name, aggregate(results, [name], LOOP_PREDICTORS), str(results[(name, "TAGE")].get("cond_branches", 0)))
+    log("-" * len(header))
+    overall = aggregate(results, names, LOOP_PREDICTORS)
+    line("nested-loop workloads", overall)
+
+    # Activity of the loop predictor
+    log("")
+    log("Loop predictor events per workload")
+    events = ("alloc", "alloc_fail", "trip_change", "override_saves", "override_wrong", "too_long", "restore")
+    log(f"{'workload':28} " + " ".join(f"{event:>14}" for event in events))
+    for name in names:
+        stats = results[(name, "TAGE+loop")]
+        log(f"{name:28} " + " ".join(f"{stats.get('loop_' + event, 0):14d}" for event in events))
+    return overall
+
+
+def change(new, old):
+    if old == 0:
+        return "n/a"
+    return f"{100.0 * (new - old) / old:+.1f}%"
+
+
 def reduction(tage, gshare):
     if gshare == 0:
         return "n/a"
@@ -177,7 +231,16 @@ def main():
         help="also predict the blocks on each wrong path (slower, same figures: they change no table)",
     )
     parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "acc" / "accuracy")
+    parser.add_argument(
+        "--loop",
+        action="store_true",
+        help="compare the TAGE path with and without the loop predictor on the nested-loop workloads "
+        f"({', '.join(LOOP_WORKLOADS)} unless --only names others); sets no target",
+    )
     args = parser.parse_args()
+    if args.loop and not args.only:
+        args.only = list(LOOP_WORKLOADS)
+    predictors = LOOP_PREDICTORS if args.loop else PREDICTORS
 
     started = time.time()
     cache_dir = args.build_dir
@@ -194,7 +257,7 @@ def main():
     jobs = [
         (str(path), predictor, args.depth, args.wrong_path, args.limit)
         for path in streams
-        for predictor in PREDICTORS
+        for predictor in predictors
     ]
     log(
         f"running {len(jobs)} front-end simulations on {args.jobs} processes, depth {args.depth} blocks, "
@@ -205,9 +268,25 @@ def main():
         for name, predictor, stats, seconds in pool.imap_unordered(run_one, jobs):
             results[(name, predictor)] = stats
             log(
-                f"  {name:28} {predictor:7} {stats.get('instructions', 0):9d} instructions, "
+                f"  {name:28} {predictor:9} {stats.get('instructions', 0):9d} instructions, "
                 f"{stats.get('redirects', 0)} redirects, {seconds:.1f} s"
             )
+
+    missing = [name for name in args.only or [] if not any(key[0] in (name, f"synthetic:{name}") for key in results)]
+    if missing:
+        log(f"accuracy: no workload named {', '.join(missing)}")
+        return 2
+
+    if args.loop:
+        overall = report_loop(results)
+        tage, loop = overall["TAGE"][1], overall["TAGE+loop"][1]
+        log("")
+        log(
+            f"loop predictor: {tage:.2f} to {loop:.2f} conditional direction mispredictions per 1000 "
+            f"instructions over the nested-loop workloads ({change(loop, tage)})"
+        )
+        log(f"loop study took {time.time() - started:.0f} s")
+        return 0
 
     overall = report(results)
     tage, gshare = overall["TAGE"][1], overall["gshare"][1]

@@ -86,6 +86,8 @@ requirement's, and a figure below its target fails its test.
 | TAGE override | at most two bubbles | 2 bubbles after each of 1,509 overrides | `make test` (same cases) |
 | Redirect to first corrected fetch | at most two cycles | 2 cycles at most over 734 redirects; two cycles after the freeing commit in the full-queue case that the specification states | `make test` (same cases, `queue_full-tight_loop-302`) |
 | Accuracy, TAGE path against gshare | at least 25% fewer conditional mispredictions | 27.3% fewer over all workloads (16.29 against 22.39 per 1,000 instructions), 27.4% on the RISC-V programs, 26.7% on the synthetic streams, 20 blocks in flight | `make accuracy` |
+| Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
+| Loop predictor on nested loops, RTL | (reported, no target) | 6.60 conditional mispredictions per 1,000 committed instructions on the nested-loop stream over 24,000 cycles, with 152 commits where the loop predictor was right and TAGE wrong and 15 wrong overrides. The RTL always has the loop predictor, so there is no RTL figure without it. | `make test` (`test_top_accuracy`) |
 | Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 3 ps of worst setup slack, on the s0 path from the PC register into the history manager; 187,633 cells including 61 register file macros, 43,400 µm² in all. The netlist before layout buffers its high-fanout nets shows −822 ps. | `make synth` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
