@@ -519,3 +519,14 @@ below.
 - A redirect's loop restore applies the direction of a slot at the
   redirect offset only when the redirect's kind is ``CfiCond``, as the
   history restore does.
+
+Not yet tested
+--------------
+
+The register unit is not built, so the following wait for it: every
+register field's reset value and access, PSLVERR on unmapped addresses,
+the event counters against the model's event counts, enable changes in
+mid-stream, and a table flush under traffic with live entries, which must
+keep every entry live, suppress the training of the entries predicted
+before the flush and resume from the held next PC. The top-level tests do
+not reach a useful-counter reset, which the TAGE unit testbench covers.
