@@ -98,13 +98,14 @@ stands in for Spike, which is not served here. Synthetic streams add
 correlated branch triples, nested fixed-count loops and deep recursion.
 `make accuracy` needs those two Debian packages.
 
-`make test` runs 189 tests: the top level against the reference model (30
+`make test` runs 190 tests: the top level against the reference model (30
 cases, directed and random on fixed seeds, with backpressure, illegal
 indices, a full queue, back-to-back redirects, reset in mid-traffic and a
 random initial state), the unit testbenches of the fetch target queue and
 TAGE, unit tests of the history manager, loop predictor, return stack and
-memory wrapper, and the model's own tests. The 28 mutants drawn so far
-join `make ci` through `make mutants`.
+memory wrapper, the model's own tests, and one accuracy measurement on the
+RTL. The 28 mutants drawn so far join `make ci` through `make mutants`,
+and every one of them is killed.
 
 ## Known issues
 
