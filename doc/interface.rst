@@ -283,7 +283,7 @@ Redirect
 
 A redirect is taken in a cycle in which ``exu_bpu_redirect_valid_i`` and
 ``bpu_exu_redirect_ready_o`` are both high. Ready is low only during reset
-and the sweep. The backend sends at most one redirect per cycle.
+and the initialization sweep that follows it. The backend sends at most one redirect per cycle.
 
 The first redirect after reset is the start. Its index and all fields but
 ``target`` are ignored, it restores nothing, and the block at ``target``
@@ -353,27 +353,282 @@ Errors
 
 A dropped redirect or commit changes no state of the queue or the tables.
 It raises an error event with the offending index in the cycle it is
-dropped, which the register unit keeps as a sticky error. Redirect and
+dropped, which sets a sticky bit of ``ERR`` and counts in
+``REDIRECT_ERRORS`` or ``COMMIT_ERRORS`` (see `Registers`_). Redirect and
 commit errors are separate events, so a redirect and a commit dropped in
-the same cycle raise both. Until the register unit is built the event
-is visible only to the testbench, through the observation points of
-:doc:`prediction`.
+the same cycle raise both.
 
-Register port
--------------
+Registers
+---------
 
-The register port is APB3 with 32-bit data. It is not yet built: every
-access completes with ``apb_pslverr_o`` high and ``apb_prdata_o`` zero.
-``apb_pready_o`` is low while the block is in reset, so no transfer is
-taken during reset.
+The register port is APB3 with 32-bit data and a 12-bit byte address. It
+has no wait states: ``apb_pready_o`` is high whenever the block is out of
+reset and low during reset, so no transfer is taken while the block is in
+reset. A transfer completes in its access phase. Read data and
+``apb_pslverr_o`` are taken from the register state as it was in the
+cycle of the setup phase, and a write takes effect at the end of the
+access phase.
 
-The register unit will follow this rule for its table-flush command. A
-flush reruns the initialization sweep over every table but leaves the
-history and the return stack alone. Every live entry stays live, so
-redirects and commits of those entries are taken as usual and the return
-stack follows them, but their table training is suppressed. New blocks
-wait in s0 for the sweep, and prediction then resumes from the next PC
-that the PC register holds, with no start redirect.
+An access to an address that is not in the map below, or whose two low bits
+are not zero, completes with ``apb_pslverr_o`` high, reads zero and changes
+nothing. A write to a read-only register is ignored and completes without
+an error. Reserved bits read zero and ignore writes.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x44425055
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0x0000000F
+     - Enables and counter freeze
+   * - 0x008
+     - ``CMD``
+     - WO
+     - 0x00000000
+     - Table flush and counter clear, reads zero
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x00000001
+     - Sweep and start state
+   * - 0x010
+     - ``ERR``
+     - RW1C
+     - 0x00000000
+     - Sticky errors and their indices
+   * - 0x040 + 8 *n*
+     - ``CNT_LO[n]``
+     - RO
+     - 0x00000000
+     - Counter *n*, bits 31:0
+   * - 0x044 + 8 *n*
+     - ``CNT_HI[n]``
+     - RO
+     - 0x00000000
+     - Counter *n*, bits 63:32, as sampled by the last ``CNT_LO`` read
+
+Counters run from *n* = 0 to 18, so the last mapped address is 0x0D4.
+
+.. list-table:: ``CTRL``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``UBTB_EN``
+     - 1
+     - The micro-BTB guesses and learns
+   * - 1
+     - ``TAGE_EN``
+     - 1
+     - The tagged tables predict and train
+   * - 2
+     - ``LOOP_EN``
+     - 1
+     - The loop predictor predicts and trains
+   * - 3
+     - ``RAS_EN``
+     - 1
+     - The return stack predicts and follows calls and returns
+   * - 8
+     - ``FREEZE``
+     - 0
+     - The counters hold their values
+
+.. list-table:: ``CMD``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``FLUSH``
+     - Writing 1 starts a table flush. Ignored while ``STATUS.BUSY`` is set.
+   * - 1
+     - ``CLEAR``
+     - Writing 1 clears every counter
+
+.. list-table:: ``STATUS``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``BUSY``
+     - A sweep runs, after reset or for a table flush
+   * - 1
+     - ``RUNNING``
+     - The start redirect has been taken
+
+.. list-table:: ``ERR``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - ``REDIRECT``
+     - RW1C
+     - A redirect was dropped
+   * - 1
+     - ``COMMIT``
+     - RW1C
+     - A commit was dropped
+   * - 13:8
+     - ``REDIRECT_IDX``
+     - RO
+     - Index of the first redirect dropped while ``REDIRECT`` was clear
+   * - 21:16
+     - ``COMMIT_IDX``
+     - RO
+     - Index of the first commit dropped while ``COMMIT`` was clear
+
+An error bit is set in the cycle after the error and captures the index if
+it was clear. Writing 1 clears it, and the index keeps its value until the
+next capture. An error in the cycle of the clearing write wins: the bit
+stays set and takes the new index.
+
+Enables
+~~~~~~~
+
+Each block takes the four enables of ``CTRL`` as they are in the cycle it
+enters stage s0, and keeps them until it commits or is squashed. A write
+therefore applies to every block that enters s0 after the write's access
+phase, and to no block before.
+
+.. list-table:: A block with a part disabled
+   :header-rows: 1
+
+   * - Part off
+     - Prediction
+     - Training at commit
+   * - Micro-BTB
+     - The guess is the fall-through with no history bits, as on a miss. The
+       final prediction is unchanged, so only overrides differ.
+     - The block does not write the micro-BTB in s3.
+   * - TAGE
+     - Every slot takes the bimodal direction, and the block records no
+       provider or alternate.
+     - No tagged-table counter, useful counter, allocation, failed
+       allocation, alternate-use counter or LFSR change. The bimodal base
+       trains every conditional slot, as the provider.
+   * - Loop predictor
+     - The lookup misses for both slots: no override, no speculative count
+       change in s2, and nothing applied to the loop counts if the block
+       is redirected.
+     - No loop entry is trained, allocated or aged.
+   * - Return stack
+     - A return or pop-then-push takes the BTB target. The block pushes and
+       pops nothing in s2, and a redirect of the block restores the top
+       of stack from its snapshot and applies no operation.
+     - The committed stack is not changed. A pop finding the stack empty
+       is not an underflow.
+
+The main BTB and the bimodal base cannot be disabled.
+
+Table flush
+~~~~~~~~~~~
+
+Writing ``CMD.FLUSH`` reruns the initialization sweep over every table:
+the main BTB with its replacement state and recent-allocation buffer, the
+micro-BTB, the bimodal base, the tagged tables with their useful counters,
+the alternate-use counter and the failed-allocation counter, and the loop
+predictor's entries. The allocation LFSR, the global history and the
+return stack are left alone. For a write whose access phase is in cycle
+*W*, the sweep runs from cycle *S* = *W* + 2 for 512 cycles, and
+``STATUS.BUSY`` reads 1 from *S* until the sweep ends.
+
+No block enters s0 during the sweep. Blocks that entered s0 before *S*
+finish their prediction from the tables as they were and are sent to fetch
+as usual, and prediction resumes after the sweep from the next PC that the
+PC register holds, without a new start redirect. A redirect taken during
+the sweep restores the history and the return stack as usual and sets the
+next PC, and its corrected block waits in s0 for the end of the sweep.
+
+The redirect and commit ports stay ready during a flush, and every live
+entry stays live. A commit of an entry that entered s0 before *S* trains
+the tables only if its update stage u2 comes before *S*; otherwise it
+trains nothing, now or after the sweep. Such a commit still updates the
+committed return stack and counts as a commit. Entries that enter s0
+after the sweep train as usual.
+
+Counters
+~~~~~~~~
+
+Each counter is 64 bits and wraps. ``CNT_LO[n]`` reads bits 31:0 and
+copies bits 63:32 of the same counter, taken in the same cycle, into a
+shared holding register, which ``CNT_HI[n]`` reads for any *n*. Read
+``CNT_LO`` first and then ``CNT_HI`` to get a value without tearing.
+
+An event adds its count in the cycle after it happens unless
+``CTRL.FREEZE`` is set in the cycle of the event. ``CMD.CLEAR`` written in
+cycle *W* sets every counter to zero at the end of *W*, and events of
+cycle *W* and earlier that are not yet counted are lost.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - *n*
+     - Name
+     - Counts
+   * - 0
+     - ``BLOCKS``
+     - Blocks whose final prediction is written into the queue in s3
+   * - 1
+     - ``OVERRIDES``
+     - Overrides of the micro-BTB's guess in s2
+   * - 2 to 8
+     - ``REDIRECTS[k]``
+     - Redirects taken, by ``kind`` = *k* = *n* − 2, the start included
+   * - 9
+     - ``COMMITS``
+     - Commits taken
+   * - 10
+     - ``BTB_ALLOCS``
+     - New BTB entries allocated at commit
+   * - 11
+     - ``TAGE_ALLOCS``
+     - Tagged-table allocations, one per slot
+   * - 12
+     - ``TAGE_ALLOC_FAILS``
+     - Failed allocations, one per slot
+   * - 13
+     - ``USEFUL_RESETS``
+     - Resets of every useful counter
+   * - 14
+     - ``LOOP_OVERRIDES``
+     - Slots of blocks written in s3 whose direction came from the loop
+       predictor
+   * - 15
+     - ``LOOP_ALLOCS``
+     - Loop entries allocated, one per slot
+   * - 16
+     - ``RAS_UNDERFLOWS``
+     - Blocks written in s3 that pop the return stack with a count of 0
+   * - 17
+     - ``REDIRECT_ERRORS``
+     - Redirects dropped
+   * - 18
+     - ``COMMIT_ERRORS``
+     - Commits dropped
+
+The C header ``include/dbp_regs.h`` gives the map as offsets, bit masks and
+counter numbers.
 
 Requests that meet
 ------------------

@@ -68,6 +68,8 @@ package dbp_pkg;
     CfiPopPush = 3'd6
   } cfi_kind_e;
 
+  localparam int unsigned NumCfiKinds = 7;
+
   // TAGE tagged tables
   localparam int unsigned TageTables = 6;
   localparam int unsigned TageRows = 512;
@@ -301,8 +303,17 @@ package dbp_pkg;
     bim_ctr_row_t ctr;
   } bim_meta_t;
 
+  // Enables of the control register, as applied to one block
+  typedef struct packed {
+    logic ras;
+    logic loop;
+    logic tage;
+    logic ubtb;
+  } ctrl_en_t;
+
   typedef struct packed {
     pc_t start_pc;
+    ctrl_en_t en;
     btb_meta_t btb;
     bim_meta_t bim;
     tage_meta_t tage;
@@ -352,6 +363,7 @@ package dbp_pkg;
   // Commit broadcast to the tables at u1
   typedef struct packed {
     logic valid;
+    logic train;
     ftq_idx_t idx;
     halfword_mask_t cond_mask;
     cfi_t taken_cfi;
@@ -378,14 +390,23 @@ package dbp_pkg;
     logic [NumSlots-1:0] loop_used;
   } block_obs_t;
 
-  // Table events for the counters
+  // Events of one cycle for the counters, with a count where a source can fire
+  // for both slots
+  typedef logic [1:0] slot_count_t;
+
   typedef struct packed {
-    logic tage_alloc;
-    logic tage_alloc_fail;
+    logic block;
+    logic override;
+    logic [NumCfiKinds-1:0] redirect;
+    logic commit;
+    logic btb_alloc;
+    slot_count_t tage_alloc;
+    slot_count_t tage_alloc_fail;
     logic tage_useful_reset;
-    logic loop_alloc;
+    slot_count_t loop_override;
+    slot_count_t loop_alloc;
     logic ras_underflow;
-  } table_events_t;
+  } events_t;
 
   // Observation points for the testbench
   typedef struct packed {
@@ -402,7 +423,7 @@ package dbp_pkg;
     ftq_idx_t u3_idx;
     logic sweep_busy;
     err_event_t err;
-    table_events_t events;
+    events_t events;
     pc_t ras_top;
     logic [RasCountWidth-1:0] ras_count;
   } trace_t;
