@@ -396,7 +396,7 @@ package dbp_pkg;
 
   typedef struct packed {
     logic block;
-    logic override;
+    logic guess_override;
     logic [NumCfiKinds-1:0] redirect;
     logic commit;
     logic btb_alloc;

@@ -90,7 +90,12 @@ module dbp_top
   logic [RasCountWidth-1:0] ras_count;
 
   block_obs_t pred_obs_s3;
-  table_events_t table_events;
+  events_t events;
+  logic tage_alloc;
+  logic tage_alloc_fail;
+  logic tage_useful_reset;
+  logic loop_alloc;
+  logic ras_underflow;
 
   // Read by the testbench through the hierarchy
   /* verilator lint_off UNUSEDSIGNAL */
@@ -180,9 +185,9 @@ module dbp_top
     .pred_tage_s1_bim_taken_i (pred_tage_s1_bim_taken),
     .tage_pred_s2_o           (tage_pred_s2),
     .ftq_tage_u1_i            (ftq_upd_u1),
-    .tage_alloc_o             (table_events.tage_alloc),
-    .tage_alloc_fail_o        (table_events.tage_alloc_fail),
-    .tage_useful_reset_o      (table_events.tage_useful_reset)
+    .tage_alloc_o             (tage_alloc),
+    .tage_alloc_fail_o        (tage_alloc_fail),
+    .tage_useful_reset_o      (tage_useful_reset)
   );
 
   // Loop predictor
@@ -201,7 +206,7 @@ module dbp_top
     .pred_loop_s3_idx_i    (pred_ftq_s3.idx),
     .ftq_loop_restore_i    (ftq_restore),
     .ftq_loop_u1_i         (ftq_upd_u1),
-    .loop_alloc_o          (table_events.loop_alloc)
+    .loop_alloc_o          (loop_alloc)
   );
 
   // Return address stack
@@ -218,7 +223,7 @@ module dbp_top
     .ftq_ras_u1_i          (ftq_upd_u1),
     .ras_top_o             (ras_top),
     .ras_count_o           (ras_count),
-    .ras_underflow_o       (table_events.ras_underflow)
+    .ras_underflow_o       (ras_underflow)
   );
 
   // Main BTB
@@ -289,6 +294,16 @@ module dbp_top
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_apb = ^{apb_pwrite_i, apb_paddr_i, apb_pwdata_i};
 
+  // Counted events
+  always_comb begin
+    events = '0;
+    events.tage_alloc        = slot_count_t'(tage_alloc);
+    events.tage_alloc_fail   = slot_count_t'(tage_alloc_fail);
+    events.tage_useful_reset = tage_useful_reset;
+    events.loop_alloc        = slot_count_t'(loop_alloc);
+    events.ras_underflow     = ras_underflow;
+  end
+
   // Observation points
   always_comb begin
     trace = '0;
@@ -305,7 +320,7 @@ module dbp_top
     trace.u3_idx      = ftq_upd_u3_idx;
     trace.sweep_busy  = sweep_busy;
     trace.err         = ftq_err;
-    trace.events      = table_events;
+    trace.events      = events;
     trace.ras_top     = ras_top;
     trace.ras_count   = ras_count;
   end

@@ -87,7 +87,7 @@ module dbp_tb
     output logic                              trace_s3_ras_valid_o,
     output logic          [      PcWidth-1:0] trace_s3_ras_top_o,
     output logic          [     NumSlots-1:0] trace_s3_loop_used_o,
-    output table_events_t                     trace_events_o,
+    output events_t                           trace_events_o,
     output logic          [      PcWidth-1:0] trace_ras_top_o,
     output logic          [RasCountWidth-1:0] trace_ras_count_o
     /* verilator public_off */

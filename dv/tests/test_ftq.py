@@ -1,5 +1,6 @@
 """Fetch target queue unit tests on Verilator."""
 
+import os
 import sys
 import time
 from pathlib import Path
@@ -9,8 +10,9 @@ from cocotb_tools.check_results import get_results
 from simbuild import build_once
 
 ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "ftq"
-BUILD_DIR = ROOT / "build" / "vftq"
+BUILD_DIR = BUILD_ROOT / "vftq"
 TOPLEVEL = "dbp_ftq"
 SEED = 2417
 

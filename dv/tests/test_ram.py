@@ -2,6 +2,7 @@
 
 from pathlib import Path
 
+import os
 import sys
 
 import pytest
@@ -9,6 +10,7 @@ from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "ram"
 TEST_COUNT = 6
 SEED = 1931
@@ -24,7 +26,7 @@ SHAPES = [
 
 @pytest.mark.parametrize("depth,width,mapping", SHAPES, ids=[f"{d}x{w}" for d, w, _ in SHAPES])
 def test_ram(depth, width, mapping):
-    build_dir = ROOT / "build" / "tests" / f"ram_{depth}x{width}"
+    build_dir = BUILD_ROOT / "tests" / f"ram_{depth}x{width}"
     sources = [
         ROOT / "rtl" / "common" / "dbp_ram_1r1w.sv",
         ROOT / "dv" / "macros" / "fakeregfile_128x64.v",

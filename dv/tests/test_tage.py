@@ -1,5 +1,6 @@
 """TAGE unit tests on Verilator."""
 
+import os
 import sys
 from pathlib import Path
 
@@ -8,8 +9,9 @@ from cocotb_tools.check_results import get_results
 from simbuild import build_once
 
 ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "tage"
-BUILD_DIR = ROOT / "build" / "acc" / "tage"
+BUILD_DIR = BUILD_ROOT / "acc" / "tage"
 TOPLEVEL = "dbp_tage"
 SEED = 3191
 

@@ -13,8 +13,9 @@ import pytest
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
+BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TOP_DIR = Path(__file__).resolve().parent / "top"
-BUILD_DIR = ROOT / "build" / "vtop"
+BUILD_DIR = BUILD_ROOT / "vtop"
 SIM_LIST = ROOT / "dv" / "sim.f"
 WRAPPER = ROOT / "dv" / "tb" / "dbp_tb.sv"
 TOPLEVEL = "dbp_tb"

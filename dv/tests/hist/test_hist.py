@@ -2,19 +2,21 @@
 
 from pathlib import Path
 
+import os
 import sys
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
+BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TEST_MODULE_DIR = Path(__file__).resolve().parent
 TEST_COUNT = 6
 SEED = 2207
 
 
 def test_hist():
-    build_dir = ROOT / "build" / "hist" / "sim"
+    build_dir = BUILD_ROOT / "hist" / "sim"
     sources = [
         ROOT / "rtl" / "dbp_pkg.sv",
         ROOT / "rtl" / "common" / "dbp_ram_1r1w.sv",
