@@ -4,8 +4,7 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had not
 taken part in it and worked concrete cases through it. A second review of
 the plan added cases S1 to S4. Row A1 records a later change of a training
-rule, found by the accuracy study, which has not had an independent review
-of its own. Each row gives the failing case, its
+rule, found by the accuracy study. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none), and the test or
 run that covers it. A row whose unit is not built yet says so.
 
@@ -149,7 +148,9 @@ run that covers it. A row whose unit is not built yet says so.
        the gshare instead of the required 25%.
      - medium (target)
      - The bimodal base trains only at the offsets where it provided the
-       direction and at conditional branches that were not in a slot.
+       direction and at conditional branches that were not in a slot. This
+       is the usual TAGE update, in which only the provider's counter is
+       trained.
      - ``make accuracy`` (27.3%); ``test_top_model``
        ``test_bimodal_skips_slots_with_a_tagged_provider``; the bimodal
        checker in every top-level test

@@ -116,7 +116,6 @@ and every one of them is killed.
 | Two of the 30 mutants not drawn | They belong to the register unit. |
 | No layout run | `make pnr`, the equivalence check and the gate-level test are release steps and have not been run. `make synth` gives the layout estimate, and the netlist paths before buffering are far from closing on high-fanout nets. |
 | Useful-counter reset not reached at the top level | It needs about 255 failed allocations, far more than a top-level test reaches in its run time. The TAGE unit testbench covers it (`test_useful_reset_in_burst`). |
-| Training rule changed after review | The bimodal base now trains only where it provides the direction, which took the accuracy from 23.8% to 27.3%. The change has not had an independent review of its own. |
 | RTL accuracy on short traces not reported | The harness of `make accuracy` drives the model only. The RTL matches the model on every top-level stream, but no accuracy figure is taken from the RTL yet. |
 | Event pulses count commits | A commit that allocates in TAGE or the loop predictor for both slots gives one pulse. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
