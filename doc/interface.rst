@@ -367,7 +367,7 @@ reset and low during reset, so no transfer is taken while the block is in
 reset. A transfer completes in its access phase. Read data and
 ``apb_pslverr_o`` are taken from the register state as it was in the
 cycle of the setup phase, and a write takes effect at the end of the
-access phase.
+access phase. ``apb_prdata_o`` is zero outside the access phase of a read.
 
 An access to an address that is not in the map below, or whose two low bits
 are not zero, completes with ``apb_pslverr_o`` high, reads zero and changes
@@ -456,7 +456,8 @@ Counters run from *n* = 0 to 18, so the last mapped address is 0x0D4.
      - Meaning
    * - 0
      - ``FLUSH``
-     - Writing 1 starts a table flush. Ignored while ``STATUS.BUSY`` is set.
+     - Writing 1 starts a table flush. Ignored when ``STATUS.BUSY`` is set
+       in the cycle of the write's access phase.
    * - 1
      - ``CLEAR``
      - Writing 1 clears every counter
