@@ -342,7 +342,12 @@ A commit is taken in a cycle in which ``rob_bpu_commit_valid_i`` and
 ``bpu_rob_commit_ready_o`` are both high, at most one per cycle. It must
 name the oldest live entry, and must come at least four cycles after the
 entry's first fetch request was taken and at least one cycle after its last
-redirect. The entry is freed in the cycle the commit is taken, and its
+redirect. Its contents must agree with the block as predicted or as its
+last redirect corrected it: the taken control-flow instruction is the one
+the block ends with, and ``cond_mask`` holds only branches up to it. The
+design does not check this, and a commit that disagrees leaves the return
+stack and the tables in an unspecified state. The entry is freed in the
+cycle the commit is taken, and its
 table training runs in the four-stage update pipeline that follows
 (:doc:`prediction`). A commit that is not for the oldest live entry, or
 that comes while no entry is live, is dropped and raises an error event
@@ -508,9 +513,10 @@ Enables
 ~~~~~~~
 
 Each block takes the four enables of ``CTRL`` as they are in the cycle it
-enters stage s0, and keeps them until it commits or is squashed. A write
-therefore applies to every block that enters s0 after the write's access
-phase, and to no block before.
+leaves stage s0 and reserves its queue entry, and keeps them until it
+commits or is squashed. A write therefore applies to every block that
+reserves its entry after the write's access phase, and to no block
+before.
 
 .. list-table:: A block with a part disabled
    :header-rows: 1
@@ -523,8 +529,9 @@ phase, and to no block before.
        final prediction is unchanged, so only overrides differ.
      - The block does not write the micro-BTB in s3.
    * - TAGE
-     - Every slot takes the bimodal direction, and the block records no
-       provider or alternate.
+     - The tagged tables give no direction, so a conditional slot takes
+       the loop predictor's direction where it overrides and the bimodal
+       direction otherwise. The block records no provider or alternate.
      - No tagged-table counter, useful counter, allocation, failed
        allocation, alternate-use counter or LFSR change. The bimodal base
        trains every conditional slot, as the provider.
@@ -595,10 +602,11 @@ cycle *W* and earlier that are not yet counted are lost.
      - Overrides of the micro-BTB's guess in s2
    * - 2 to 8
      - ``REDIRECTS[k]``
-     - Redirects taken, by ``kind`` = *k* = *n* − 2, the start included
+     - Redirects taken and not dropped, by ``kind`` = *k* = *n* − 2. The
+       start counts by its ``kind`` field.
    * - 9
      - ``COMMITS``
-     - Commits taken
+     - Commits taken and not dropped
    * - 10
      - ``BTB_ALLOCS``
      - New BTB entries allocated at commit
