@@ -5,7 +5,10 @@ module dbp_ftq
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic sweep_busy_i,
+    input logic sweep_init_i,
+
+    // Table flush pulse
+    input logic reg_ftq_flush_i,
 
     // Fetch requests
     output logic       bpu_ifu_req_valid_o,
@@ -47,7 +50,12 @@ module dbp_ftq
     output restore_t ftq_restore_o,
 
     // Dropped redirects and commits
-    output err_event_t ftq_err_o
+    output err_event_t ftq_err_o,
+
+    // Events for the counters
+    output logic      ftq_redirect_taken_o,
+    output cfi_kind_e ftq_redirect_kind_o,
+    output logic      ftq_commit_taken_o
 );
 
   // Fields that a redirect or s2 can rewrite
@@ -147,9 +155,16 @@ module dbp_ftq
   ftq_idx_t flush_idx_q;
   ftq_idx_t flush_idx_d;
 
+  // Trainable flags
+  logic [FtqDepth-1:0] trainable_q;
+  logic [FtqDepth-1:0] trainable_d;
+  logic trainable_en;
+  logic train_u0;
+
   // Update pipeline
   logic valid_u1_q;
   ftq_idx_t idx_u1_q;
+  logic train_u1_q;
   halfword_mask_t cond_mask_u1_q;
   cfi_t taken_cfi_u1_q;
   offset_t end_offset_u1_q;
@@ -159,8 +174,9 @@ module dbp_ftq
   logic valid_u3_q;
   ftq_idx_t idx_u3_q;
 
-  // Both ports take transfers once reset and the sweep are over
-  assign port_ready = rst_ni & ~sweep_busy_i;
+  // Both ports take transfers once reset and the sweep after it are over. A
+  // table flush sweep leaves them ready.
+  assign port_ready = rst_ni & ~sweep_init_i;
 
   assign bpu_exu_redirect_ready_o = port_ready;
   assign bpu_rob_commit_ready_o = port_ready;
@@ -454,26 +470,62 @@ module dbp_ftq
   end
 
   assign bpu_ifu_flush_valid_o = flush_valid_q;
-  assign bpu_ifu_flush_idx_o   = flush_idx_q;
+  assign bpu_ifu_flush_idx_o = flush_idx_q;
+
+  // Counted events
+
+  assign ftq_redirect_taken_o = restart;
+  assign ftq_redirect_kind_o = exu_bpu_redirect_i.kind;
+  assign ftq_commit_taken_o = commit_legal_u0;
 
   // Error events
 
   assign ftq_err_o.redirect.valid = redirect_drop;
-  assign ftq_err_o.redirect.idx   = redirect_idx;
-  assign ftq_err_o.commit.valid   = commit_drop;
-  assign ftq_err_o.commit.idx     = rob_bpu_commit_i.idx;
+  assign ftq_err_o.redirect.idx = redirect_idx;
+  assign ftq_err_o.commit.valid = commit_drop;
+  assign ftq_err_o.commit.idx = rob_bpu_commit_i.idx;
 
   // Restore of the speculative units
 
-  assign ftq_restore_o.valid  = redirect_legal;
-  assign ftq_restore_o.idx    = redirect_idx;
+  assign ftq_restore_o.valid = redirect_legal;
+  assign ftq_restore_o.idx = redirect_idx;
   assign ftq_restore_o.offset = exu_bpu_redirect_i.offset;
-  assign ftq_restore_o.kind   = exu_bpu_redirect_i.kind;
-  assign ftq_restore_o.taken  = exu_bpu_redirect_i.taken;
-  assign ftq_restore_o.rvc    = exu_bpu_redirect_i.rvc;
+  assign ftq_restore_o.kind = exu_bpu_redirect_i.kind;
+  assign ftq_restore_o.taken = exu_bpu_redirect_i.taken;
+  assign ftq_restore_o.rvc = exu_bpu_redirect_i.rvc;
   assign ftq_restore_o.voided = redirect_void;
-  assign ftq_restore_o.pc     = {start_pc_q[redirect_idx][PcWidth-1:OffsetWidth],
-                                 exu_bpu_redirect_i.offset};
+  assign ftq_restore_o.pc = {
+    start_pc_q[redirect_idx][PcWidth-1:OffsetWidth], exu_bpu_redirect_i.offset
+  };
+
+  // Trainable flags
+
+  // Set a flag when s0 reserves its entry and clear every flag at a table
+  // flush, the clear winning. An entry reserved up to the flush pulse read
+  // the tables that the sweep is about to clear, so it must never train.
+  assign trainable_en = reg_ftq_flush_i | pred_ftq_s0_fire_i;
+
+  always_comb begin
+    trainable_d = trainable_q;
+    if (pred_ftq_s0_fire_i) begin
+      trainable_d[ftq_pred_idx_o] = 1'b1;
+    end
+    if (reg_ftq_flush_i) begin
+      trainable_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trainable_q <= '0;
+    end else if (trainable_en) begin
+      trainable_q <= trainable_d;
+    end
+  end
+
+  // A commit trains only when its u2 comes before the sweep, so the flush
+  // pulse also drops the commits in u0 and u1 of the pulse cycle
+  assign train_u0 = trainable_q[commit_idx] & ~reg_ftq_flush_i;
 
   // Training meta
 
@@ -520,6 +572,14 @@ module dbp_ftq
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_u1_q <= 1'b0;
+    end else if (commit_legal_u0) begin
+      train_u1_q <= train_u0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (commit_legal_u0) begin
       cond_mask_u1_q  <= rob_bpu_commit_i.cond_mask;
@@ -543,6 +603,7 @@ module dbp_ftq
   end
 
   assign ftq_upd_u1_o.valid      = valid_u1_q;
+  assign ftq_upd_u1_o.train      = valid_u1_q & train_u1_q & ~reg_ftq_flush_i;
   assign ftq_upd_u1_o.idx        = idx_u1_q;
   assign ftq_upd_u1_o.cond_mask  = cond_mask_u1_q;
   assign ftq_upd_u1_o.taken_cfi  = taken_cfi_u1_q;

@@ -5,7 +5,8 @@ module dbp_ftq_checker
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic sweep_busy_i,
+    input logic sweep_init_i,
+    input logic reg_ftq_flush_i,
 
     // Ports of the queue
     input logic       bpu_ifu_req_valid_o,
@@ -39,6 +40,9 @@ module dbp_ftq_checker
     input logic       ftq_upd_u3_valid_o,
     input ftq_idx_t   ftq_upd_u3_idx_o,
     input err_event_t ftq_err_o,
+    input logic       ftq_redirect_taken_o,
+    input cfi_kind_e  ftq_redirect_kind_o,
+    input logic       ftq_commit_taken_o,
 
     // Queue state
     input logic     started_q,
@@ -86,6 +90,9 @@ module dbp_ftq_checker
   entry_mask_t reserved_q;
   entry_mask_t reserved_d;
   logic first_after_restart_q;
+  entry_mask_t stale_q;
+  entry_mask_t stale_d;
+  logic commit_stale;
 
   // Entry of the corrected block
   function automatic ftq_idx_t corrected_entry(ftq_idx_t idx, logic void_entry);
@@ -236,6 +243,29 @@ module dbp_ftq_checker
     end
   end
 
+  // Mark every entry at a table flush and unmark an entry when s0 reserves it
+  // after the flush pulse
+  always_comb begin
+    stale_d = stale_q;
+    if (reg_ftq_flush_i) begin
+      stale_d = '1;
+    end else if (pred_ftq_s0_fire_i) begin
+      stale_d[ftq_pred_idx_o] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale_d;
+    end
+  end
+
+  // A commit trains unless its entry was reserved before a flush pulse in or
+  // before its u1 cycle
+  assign commit_stale = stale_q[commit_idx] || reg_ftq_flush_i;
+
   // The formatter splits every $past call over several lines, so the
   // properties below are laid out by hand.
   // verilog_format: off
@@ -243,12 +273,27 @@ module dbp_ftq_checker
   // Ready and the sweep
 
   a_ready: assert property (
-    bpu_exu_redirect_ready_o == !sweep_busy_i && bpu_rob_commit_ready_o == !sweep_busy_i);
+    bpu_exu_redirect_ready_o == !sweep_init_i && bpu_rob_commit_ready_o == !sweep_init_i);
 
   a_sweep_quiet: assert property (
-    sweep_busy_i |-> !bpu_ifu_req_valid_o && !bpu_ifu_flush_valid_o && !restart
+    sweep_init_i |-> !bpu_ifu_req_valid_o && !bpu_ifu_flush_valid_o && !restart
                      && !ftq_err_o.redirect.valid && !ftq_err_o.commit.valid
                      && !ftq_upd_u1_o.valid);
+
+  // Training after a table flush
+
+  a_train: assert property (
+    commit_ok |=> ftq_upd_u1_o.train == !($past(commit_stale) || reg_ftq_flush_i));
+
+  a_train_valid: assert property (ftq_upd_u1_o.train |-> ftq_upd_u1_o.valid);
+
+  // Counted events
+
+  a_redirect_taken: assert property (
+    ftq_redirect_taken_o == (redirect_fire & ~redirect_dropped)
+    && (ftq_redirect_taken_o -> ftq_redirect_kind_o == exu_bpu_redirect_i.kind));
+
+  a_commit_taken: assert property (ftq_commit_taken_o == commit_ok);
 
   // Pointers
 
@@ -448,6 +493,13 @@ module dbp_ftq_checker
     restart && started_q && !redirect_void
     ##1 commit_ok && commit_idx == $past(exu_bpu_redirect_i.idx));
 
+  c_flush_full: cover property (reg_ftq_flush_i && live_count == DepthCount);
+
+  c_train_dropped: cover property (ftq_upd_u1_o.valid && !ftq_upd_u1_o.train);
+
+  c_train_flush_u1: cover property (
+    reg_ftq_flush_i && ftq_upd_u1_o.valid && !ftq_upd_u1_o.train);
+
   c_req_bypass: cover property (
     req_fire && pred_ftq_s1_i.valid && pred_ftq_s1_i.idx == bpu_ifu_req_o.idx);
 
@@ -458,7 +510,8 @@ endmodule
 bind dbp_ftq dbp_ftq_checker u_ftq_checker (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
-    .sweep_busy_i            (sweep_busy_i),
+    .sweep_init_i            (sweep_init_i),
+    .reg_ftq_flush_i         (reg_ftq_flush_i),
     .bpu_ifu_req_valid_o     (bpu_ifu_req_valid_o),
     .ifu_bpu_req_ready_i     (ifu_bpu_req_ready_i),
     .bpu_ifu_req_o           (bpu_ifu_req_o),
@@ -484,6 +537,9 @@ bind dbp_ftq dbp_ftq_checker u_ftq_checker (
     .ftq_upd_u3_valid_o      (ftq_upd_u3_valid_o),
     .ftq_upd_u3_idx_o        (ftq_upd_u3_idx_o),
     .ftq_err_o               (ftq_err_o),
+    .ftq_redirect_taken_o    (ftq_redirect_taken_o),
+    .ftq_redirect_kind_o     (ftq_redirect_kind_o),
+    .ftq_commit_taken_o      (ftq_commit_taken_o),
     .started_q               (started_q),
     .bpu_ptr_q               (bpu_ptr_q),
     .fetch_ptr_q             (fetch_ptr_q),

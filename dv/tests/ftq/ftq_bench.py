@@ -132,7 +132,8 @@ class FtqBench:
         )
         self.drive_idle()
         self.dut.rst_ni.value = 1
-        self.dut.sweep_busy_i.value = 1
+        self.dut.sweep_init_i.value = 1
+        self.dut.reg_ftq_flush_i.value = 0
         Clock(self.dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False)
 
         # Give reset an edge to act on before the first clock edge, because the flops start random
@@ -216,7 +217,9 @@ class FtqBench:
         dut = self.dut
         noise = self.noise
         dut.rst_ni.value = inp.rst_n
-        dut.sweep_busy_i.value = inp.sweep_busy
+        # The bench runs the sweep after reset only and never flushes the tables
+        dut.sweep_init_i.value = inp.sweep_busy
+        dut.reg_ftq_flush_i.value = 0
         dut.ifu_bpu_req_ready_i.value = inp.req_ready
         dut.exu_bpu_redirect_valid_i.value = inp.redirect_valid
         dut.exu_bpu_redirect_i.value = (

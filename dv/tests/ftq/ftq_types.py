@@ -141,6 +141,7 @@ class MetaLayout:
             "update_t",
             [
                 ("valid", 1),
+                ("train", 1),
                 ("idx", IDX_WIDTH),
                 ("cond_mask", 16),
                 ("taken_cfi", CFI.width),
@@ -156,7 +157,7 @@ class MetaLayout:
 
     @staticmethod
     def from_port_widths(update_width, pred_s3_width):
-        meta_width = update_width - (1 + IDX_WIDTH + 16 + CFI.width + OFFSET_WIDTH)
+        meta_width = update_width - (2 + IDX_WIDTH + 16 + CFI.width + OFFSET_WIDTH)
         if pred_s3_width - (1 + IDX_WIDTH + FINAL_PRED.width) != meta_width:
             raise AssertionError(
                 f"update_t ({update_width} bits) and pred_s3_t ({pred_s3_width} bits) "
