@@ -7,6 +7,10 @@ module dbp_pred
     input logic rst_ni,
     input logic sweep_busy_i,
 
+    // Control register
+    input  ctrl_en_t reg_pred_en_i,
+    output logic     pred_reg_running_o,
+
     // Queue control
     input restart_t ftq_pred_restart_i,
     input logic     ftq_pred_room_i,
@@ -16,6 +20,8 @@ module dbp_pred
     // Stage s0
     output pc_t  pred_s0_pc_o,
     output logic pred_ftq_s0_fire_o,
+    output logic pred_tbl_s0_read_o,
+    output logic pred_tage_s0_read_o,
 
     // Table data at s1
     input btb_lookup_t  btb_pred_s1_i,
@@ -52,11 +58,19 @@ module dbp_pred
     input  pc_t      ras_pred_s1_target_i,
     output logic     pred_ras_s2_valid_o,
     output ftq_idx_t pred_ras_s2_idx_o,
+    output logic     pred_ras_s2_en_o,
     output ras_op_e  pred_ras_s2_op_o,
     output pc_t      pred_ras_s2_push_pc_o,
+    input  logic     ras_pred_s2_underflow_i,
 
     // Observation of the block in s3
-    output block_obs_t pred_obs_s3_o
+    output block_obs_t pred_obs_s3_o,
+
+    // Events for the counters
+    output logic        pred_evt_block_o,
+    output logic        pred_evt_override_o,
+    output slot_count_t pred_evt_loop_override_o,
+    output logic        pred_evt_ras_underflow_o
 );
 
   localparam int unsigned BlockPredWidth = $bits(block_pred_t);
@@ -98,7 +112,9 @@ module dbp_pred
   pc_t pc_s0_d;
   logic pc_s0_en;
   logic room_s0;
+  logic read_s0;
   logic fire_s0;
+  ctrl_en_t en_s0;
   logic ubtb_hit_s0;
   block_pred_t ubtb_pred_s0;
   pc_t fallthrough_pc_s0;
@@ -110,11 +126,11 @@ module dbp_pred
   pc_t start_pc_s1_q;
   block_pred_t guess_s1_q;
   pc_t fallthrough_pc_s1_q;
+  ctrl_en_t en_s1_q;
   logic advance_s1;
-  logic [OffsetWidth:0] cut_sum_s1;
-  pc_t cut_next_pc_s1;
   slot_mask_t bim_taken_s1;
   hist_snap_t snap_s1_q;
+  logic ras_valid_s1;
   pc_t [NumSlots-1:0] slot_target_s1;
   pc_t [NumSlots-1:0] push_pc_s1;
   logic [OffsetWidth:0] push_sum_s1[NumSlots];
@@ -127,8 +143,9 @@ module dbp_pred
   btb_slot_t [NumSlots-1:0] slot_s2_q;
   logic third_s2_q;
   bim_ctr_row_t bim_row_s2_q;
+  slot_mask_t bim_taken_s2_q;
+  ctrl_en_t en_s2_q;
   pc_t fallthrough_pc_s2_q;
-  pc_t cut_next_pc_s2_q;
   hist_snap_t snap_s2_q;
   pc_t [NumSlots-1:0] slot_target_s2_q;
   pc_t [NumSlots-1:0] push_pc_s2_q;
@@ -139,6 +156,7 @@ module dbp_pred
   ras_op_e [NumSlots-1:0] slot_ras_op_s2;
   logic advance_s2;
   slot_mask_t slot_cond_s2;
+  slot_mask_t slot_base_taken_s2;
   slot_mask_t slot_cond_taken_s2;
   pc_t [NumSlots-1:0] slot_target_s2;
   slot_mask_t slot_taken_s2;
@@ -148,6 +166,7 @@ module dbp_pred
   block_pred_t pred_s2;
   final_pred_t final_s2;
   ftq_meta_t meta_s2;
+  ras_op_e ras_op_s2;
 
   // s3 state
   logic valid_s3_q;
@@ -157,6 +176,7 @@ module dbp_pred
   hist_snap_t snap_s3_q;
   slot_layout_t layout_s3_q;
   block_obs_t obs_s3_q;
+  logic ras_underflow_s3_q;
   logic advance_s3;
 
   assign restart = ftq_pred_restart_i.valid;
@@ -171,7 +191,7 @@ module dbp_pred
       .pred_ubtb_s0_pc_i   (pc_s0_q),
       .ubtb_pred_s0_hit_o  (ubtb_hit_s0),
       .ubtb_pred_s0_pred_o (ubtb_pred_s0),
-      .pred_ubtb_s3_valid_i(advance_s3),
+      .pred_ubtb_s3_valid_i(advance_s3 & meta_s3_q.en.ubtb),
       .pred_ubtb_s3_pc_i   (final_s3_q.start_pc),
       .pred_ubtb_s3_pred_i (final_s3_q.pred)
   );
@@ -179,11 +199,14 @@ module dbp_pred
   // Guess the fall-through on a miss
   assign fallthrough_pc_s0 = next_chunk_pc(pc_s0_q);
 
+  // Take the enables of the cycle the block fires
+  assign en_s0 = reg_pred_en_i;
+
   always_comb begin
     guess_s0            = '0;
     guess_s0.next_pc    = fallthrough_pc_s0;
     guess_s0.end_offset = offset_t'(LastOffset);
-    if (ubtb_hit_s0) begin
+    if (ubtb_hit_s0 && en_s0.ubtb) begin
       guess_s0 = ubtb_pred_s0;
     end
   end
@@ -192,7 +215,13 @@ module dbp_pred
   assign room_s0 = ftq_pred_room_i | (first_s0_q & ftq_pred_room_last_i);
 
   // Hold s0 while the tables are swept so that no block reads a partly cleared table.
-  assign fire_s0 = valid_s0_q & room_s0 & ~restart & ~override_s2 & ~sweep_busy_i;
+  assign read_s0 = valid_s0_q & room_s0 & ~sweep_busy_i;
+  assign fire_s0 = read_s0 & ~restart & ~override_s2;
+
+  // Read the memories from flops only. The restart and the override of this
+  // cycle stay off the read enables, and a squashed read is never used.
+  assign pred_tbl_s0_read_o = read_s0;
+  assign pred_tage_s0_read_o = read_s0 & en_s0.tage;
 
   // Next-PC mux
   always_comb begin
@@ -232,6 +261,7 @@ module dbp_pred
   assign pred_s0_pc_o        = pc_s0_q;
   assign pred_ftq_s0_fire_o  = fire_s0;
   assign pred_hist_s0_bits_o = guess_s0.hist;
+  assign pred_reg_running_o  = valid_s0_q;
 
   // Stage s1
 
@@ -250,22 +280,11 @@ module dbp_pred
       guess_s1_q          <= guess_s0;
       fallthrough_pc_s1_q <= fallthrough_pc_s0;
       snap_s1_q           <= hist_pred_s0_snap_i;
+      en_s1_q             <= en_s0;
     end
   end
 
   assign advance_s1 = valid_s1_q & ~restart & ~override_s2;
-
-  // Fall-through after the instruction in slot 1
-  assign cut_sum_s1 = {1'b0, btb_pred_s1_i.slot[1].offset}
-                    + (btb_pred_s1_i.slot[1].rvc ? (OffsetWidth + 1)'(1) : (OffsetWidth + 1)'(2));
-
-  always_comb begin
-    cut_next_pc_s1 = start_pc_s1_q;
-    if (cut_sum_s1[OffsetWidth]) begin
-      cut_next_pc_s1 = fallthrough_pc_s1_q;
-    end
-    cut_next_pc_s1[OffsetWidth-1:0] = cut_sum_s1[OffsetWidth-1:0];
-  end
 
   // Pick the bimodal counters at the slot offsets
   always_comb begin
@@ -276,17 +295,20 @@ module dbp_pred
 
   assign pred_tage_s1_bim_taken_o = bim_taken_s1;
 
-  // Take the return target from the stack when it holds one
+  // Take the return target from the stack when it holds one and is enabled
+  assign ras_valid_s1 = ras_pred_s1_valid_i & en_s1_q.ras;
+
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_target_s1[slot] = btb_pred_s1_i.slot[slot].target;
-      if (ras_pred_s1_valid_i && (btb_pred_s1_i.slot[slot].kind inside {CfiRet, CfiPopPush})) begin
+      if (ras_valid_s1 && (btb_pred_s1_i.slot[slot].kind inside {CfiRet, CfiPopPush})) begin
         slot_target_s1[slot] = ras_pred_s1_target_i;
       end
     end
   end
 
-  // Return address after each slot
+  // Return address after each slot. Slot 1's is also the next PC of a cut
+  // block.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       push_sum_s1[slot] = {1'b0, btb_pred_s1_i.slot[slot].offset}
@@ -300,8 +322,9 @@ module dbp_pred
     end
   end
 
-  assign pred_loop_s1_valid_o = advance_s1;
-  assign pred_loop_s1_pc_o    = start_pc_s1_q;
+  // A block with the loop predictor off looks up nothing
+  assign pred_loop_s1_valid_o   = advance_s1 & en_s1_q.loop;
+  assign pred_loop_s1_pc_o      = start_pc_s1_q;
 
   assign pred_ftq_s1_o.valid    = advance_s1;
   assign pred_ftq_s1_o.idx      = idx_s1_q;
@@ -326,26 +349,28 @@ module dbp_pred
       slot_s2_q           <= btb_pred_s1_i.slot;
       third_s2_q          <= btb_pred_s1_i.third;
       bim_row_s2_q        <= bim_pred_s1_i;
+      bim_taken_s2_q      <= bim_taken_s1;
+      en_s2_q             <= en_s1_q;
       fallthrough_pc_s2_q <= fallthrough_pc_s1_q;
-      cut_next_pc_s2_q    <= cut_next_pc_s1;
       snap_s2_q           <= snap_s1_q;
       slot_target_s2_q    <= slot_target_s1;
       push_pc_s2_q        <= push_pc_s1;
-      ras_valid_s2_q      <= ras_pred_s1_valid_i;
+      ras_valid_s2_q      <= ras_valid_s1;
       ras_top_s2_q        <= ras_pred_s1_target_i;
     end
   end
 
   assign advance_s2 = valid_s2_q & ~restart;
 
-  // Slot directions and targets
+  // Slot directions and targets, from the bimodal base when TAGE is off
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_cond_s2[slot] = slot_s2_q[slot].valid & (slot_s2_q[slot].kind == CfiCond);
       loop_used_s2[slot] = slot_cond_s2[slot] & loop_pred_s2_i[slot].hit
-                         & loop_pred_s2_i[slot].confident;
+                         & loop_pred_s2_i[slot].confident & en_s2_q.loop;
+      slot_base_taken_s2[slot] = en_s2_q.tage ? tage_pred_s2_i.taken[slot] : bim_taken_s2_q[slot];
       slot_cond_taken_s2[slot] = loop_used_s2[slot] ? loop_pred_s2_i[slot].taken
-                                                    : tage_pred_s2_i.taken[slot];
+                                                    : slot_base_taken_s2[slot];
       slot_target_s2[slot] = slot_target_s2_q[slot];
       slot_taken_s2[slot] = slot_cond_s2[slot] ? slot_cond_taken_s2[slot] : slot_s2_q[slot].valid;
     end
@@ -363,7 +388,7 @@ module dbp_pred
     end_pred_s2[EndSlot1].taken      = 1'b1;
     end_pred_s2[EndSlot1].hist       = block_hist(slot_cond_s2, 2'b11, 2'b10);
 
-    end_pred_s2[EndCut].next_pc      = cut_next_pc_s2_q;
+    end_pred_s2[EndCut].next_pc      = push_pc_s2_q[1];
     end_pred_s2[EndCut].end_offset   = slot_s2_q[1].offset;
     end_pred_s2[EndCut].taken        = 1'b0;
     end_pred_s2[EndCut].hist         = block_hist(slot_cond_s2, 2'b11, 2'b00);
@@ -412,14 +437,17 @@ module dbp_pred
     end
   end
 
-  // Training meta as looked up
+  // Training meta as looked up, with no TAGE provider when TAGE is off
   always_comb begin
-    meta_s2            = '0;
-    meta_s2.start_pc   = start_pc_s2_q;
-    meta_s2.btb.slot   = slot_s2_q;
-    meta_s2.bim.ctr    = bim_row_s2_q;
-    meta_s2.tage       = tage_pred_s2_i.meta;
-    meta_s2.loop.used  = loop_used_s2;
+    meta_s2           = '0;
+    meta_s2.start_pc  = start_pc_s2_q;
+    meta_s2.en        = en_s2_q;
+    meta_s2.btb.slot  = slot_s2_q;
+    meta_s2.bim.ctr   = bim_row_s2_q;
+    meta_s2.loop.used = loop_used_s2;
+    if (en_s2_q.tage) begin
+      meta_s2.tage = tage_pred_s2_i.meta;
+    end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       meta_s2.loop.taken[slot] = loop_pred_s2_i[slot].taken;
     end
@@ -427,15 +455,16 @@ module dbp_pred
 
   // Restore the history on an override and shift the final bits
   assign pred_hist_s2_override_o = override_s2;
-  assign pred_hist_s2_snap_o     = snap_s2_q;
-  assign pred_hist_s2_bits_o     = pred_s2.hist;
+  assign pred_hist_s2_snap_o = snap_s2_q;
+  assign pred_hist_s2_bits_o = pred_s2.hist;
 
   // Conditional slots reached by the final block train the loop counts
   assign slot_reached_s2 = {~slot_taken_s2[0], 1'b1};
 
-  assign pred_loop_s2_valid_o  = advance_s2;
-  assign pred_loop_s2_update_o = slot_cond_s2 & slot_reached_s2 & {NumSlots{advance_s2}};
-  assign pred_loop_s2_taken_o  = slot_cond_taken_s2;
+  assign pred_loop_s2_valid_o = advance_s2;
+  assign pred_loop_s2_update_o = slot_cond_s2 & slot_reached_s2
+                               & {NumSlots{advance_s2 & en_s2_q.loop}};
+  assign pred_loop_s2_taken_o = slot_cond_taken_s2;
 
   // Return stack operation of the slot that ends the block
   always_comb begin
@@ -450,20 +479,24 @@ module dbp_pred
   end
 
   always_comb begin
-    pred_ras_s2_op_o      = RasNone;
+    ras_op_s2             = RasNone;
     pred_ras_s2_push_pc_o = push_pc_s2_q[0];
     if (end_sel_s2[EndSlot0]) begin
-      pred_ras_s2_op_o = slot_ras_op_s2[0];
+      ras_op_s2 = slot_ras_op_s2[0];
     end else if (end_sel_s2[EndSlot1]) begin
-      pred_ras_s2_op_o      = slot_ras_op_s2[1];
+      ras_op_s2             = slot_ras_op_s2[1];
       pred_ras_s2_push_pc_o = push_pc_s2_q[1];
     end
   end
 
+  // A block with the stack off pushes and pops nothing
+  assign pred_ras_s2_op_o       = en_s2_q.ras ? ras_op_s2 : RasNone;
+  assign pred_ras_s2_en_o       = en_s2_q.ras;
+
   // The stack squashes a restarted block itself, which keeps the late squash off
   // its slot write enables
-  assign pred_ras_s2_valid_o = valid_s2_q;
-  assign pred_ras_s2_idx_o   = idx_s2_q;
+  assign pred_ras_s2_valid_o    = valid_s2_q;
+  assign pred_ras_s2_idx_o      = idx_s2_q;
 
   assign pred_ftq_s2_o.valid    = advance_s2;
   assign pred_ftq_s2_o.idx      = idx_s2_q;
@@ -485,27 +518,44 @@ module dbp_pred
 
   always_ff @(posedge clk_i) begin
     if (advance_s2) begin
-      idx_s3_q              <= idx_s2_q;
-      final_s3_q            <= final_s2;
-      meta_s3_q             <= meta_s2;
-      snap_s3_q             <= snap_s2_q;
-      layout_s3_q.valid     <= final_s2.slot_valid;
-      layout_s3_q.offset    <= final_s2.slot_offset;
-      layout_s3_q.cond      <= slot_cond_s2;
-      obs_s3_q.folds        <= snap_s2_q.folds;
-      obs_s3_q.ras_valid    <= ras_valid_s2_q;
-      obs_s3_q.ras_top      <= ras_top_s2_q;
-      obs_s3_q.loop_used    <= loop_used_s2;
+      idx_s3_q           <= idx_s2_q;
+      final_s3_q         <= final_s2;
+      meta_s3_q          <= meta_s2;
+      snap_s3_q          <= snap_s2_q;
+      layout_s3_q.valid  <= final_s2.slot_valid;
+      layout_s3_q.offset <= final_s2.slot_offset;
+      layout_s3_q.cond   <= slot_cond_s2;
+      obs_s3_q.folds     <= snap_s2_q.folds;
+      obs_s3_q.ras_valid <= ras_valid_s2_q;
+      obs_s3_q.ras_top   <= ras_top_s2_q;
+      obs_s3_q.loop_used <= loop_used_s2;
     end
   end
 
-  assign pred_ftq_s3_o.valid      = advance_s3;
-  assign pred_ftq_s3_o.idx        = idx_s3_q;
-  assign pred_ftq_s3_o.final_pred = final_s3_q;
-  assign pred_ftq_s3_o.meta       = meta_s3_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ras_underflow_s3_q <= 1'b0;
+    end else if (advance_s2) begin
+      ras_underflow_s3_q <= ras_pred_s2_underflow_i;
+    end
+  end
 
-  assign pred_hist_s3_snap_o   = snap_s3_q;
+  assign pred_ftq_s3_o.valid = advance_s3;
+  assign pred_ftq_s3_o.idx = idx_s3_q;
+  assign pred_ftq_s3_o.final_pred = final_s3_q;
+  assign pred_ftq_s3_o.meta = meta_s3_q;
+
+  assign pred_hist_s3_snap_o = snap_s3_q;
   assign pred_hist_s3_layout_o = layout_s3_q;
-  assign pred_obs_s3_o         = obs_s3_q;
+  assign pred_obs_s3_o = obs_s3_q;
+
+  // Events
+
+  // Count the override at s2 and the rest with the block written in s3
+  assign pred_evt_block_o = advance_s3;
+  assign pred_evt_override_o = advance_s2 & override_s2;
+  assign pred_evt_loop_override_o = advance_s3 ? slot_count_t'(obs_s3_q.loop_used[0])
+                                               + slot_count_t'(obs_s3_q.loop_used[1]) : '0;
+  assign pred_evt_ras_underflow_o = advance_s3 & ras_underflow_s3_q;
 
 endmodule

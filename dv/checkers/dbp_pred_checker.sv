@@ -24,12 +24,39 @@ module dbp_pred_checker
     input logic        valid_s3_i,
     input logic        s3_valid_i,
     input ftq_idx_t    s3_idx_i,
-    input final_pred_t s3_final_i
+    input final_pred_t s3_final_i,
+
+    // Enables, read enables and events
+    input ctrl_en_t                   en_i,
+    input logic                       running_i,
+    input logic                       tbl_read_i,
+    input logic                       tage_read_i,
+    // Only some fields of the carried enables, the meta and the observation
+    // have rules here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctrl_en_t                   en_s1_i,
+    input ctrl_en_t                   en_s2_i,
+    input ftq_meta_t                  s3_meta_i,
+    input block_obs_t                 s3_obs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       ubtb_train_i,
+    input logic                       loop_s1_valid_i,
+    input logic        [NumSlots-1:0] loop_s2_update_i,
+    input logic                       ras_s2_valid_i,
+    input logic                       ras_s2_en_i,
+    input ras_op_e                    ras_s2_op_i,
+    input logic                       ras_s2_underflow_i,
+    input logic                       evt_block_i,
+    input logic                       evt_override_i,
+    input slot_count_t                evt_loop_override_i,
+    input logic                       evt_ras_underflow_i
 );
 
   logic room_ok;
   logic override;
   logic final_taken_slot;
+  slot_count_t loop_used_count;
+  logic [NumSlots-1:0] base_taken_s3;
 
   assign room_ok  = room_i || (first_s0_i && room_last_i);
   assign override = s2_i.valid && s2_i.mismatch;
@@ -42,6 +69,16 @@ module dbp_pred_checker
           && s3_final_i.slot_offset[slot] == s3_final_i.pred.end_offset) begin
         final_taken_slot = 1'b1;
       end
+    end
+  end
+
+  // Count the loop-provided slots and take the bimodal direction of each slot
+  // from the counters recorded in the meta
+  always_comb begin
+    loop_used_count = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      loop_used_count += slot_count_t'(s3_meta_i.loop.used[slot]);
+      base_taken_s3[slot] = s3_meta_i.bim.ctr[s3_final_i.slot_offset[slot]][BimCtrWidth-1];
     end
   end
 
@@ -186,31 +223,146 @@ module dbp_pred_checker
     else $error("final slot %0d is not valid but has fields set", slot);
   end
 
+  // Early read enables, from flops only
+  a_tbl_read :
+  assert property (tbl_read_i == (valid_s0_i && room_ok && !sweep_busy_i))
+  else $error("table read enable does not follow the s0 valid, room and sweep state");
+
+  a_tage_read :
+  assert property (tage_read_i == (tbl_read_i && en_i.tage))
+  else $error("TAGE read enable does not follow the table read and the TAGE enable");
+
+  a_fire_read :
+  assert property (fire_s0_i |-> tbl_read_i)
+  else $error("s0 fired without reading the tables");
+
+  // Enables sampled at s0 and carried with the block
+  a_en_carried :
+  assert property (s3_valid_i |-> s3_meta_i.en == $past(en_i, 3))
+  else $error("s3 block carries enables other than those of its s0 cycle");
+
+  a_ubtb_off_guess :
+  assert property (fire_s0_i && !en_i.ubtb
+                   |-> guess_s0_i.next_pc == next_chunk_pc(pc_s0_i)
+                       && guess_s0_i.end_offset == offset_t'(LastOffset)
+                       && !guess_s0_i.taken && guess_s0_i.hist == '0)
+  else $error("micro-BTB guess used while the micro-BTB is off");
+
+  a_ubtb_train :
+  assert property (ubtb_train_i == (s3_valid_i && s3_meta_i.en.ubtb))
+  else $error("micro-BTB training does not follow the s3 write and the block's enable");
+
+  a_tage_off_meta :
+  assert property (s3_valid_i && !s3_meta_i.en.tage |-> s3_meta_i.tage == '0)
+  else $error("block with TAGE off records a TAGE provider");
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_tage_off
+    a_tage_off_direction :
+    assert property (s3_valid_i && !s3_meta_i.en.tage && s3_final_i.slot_valid[slot]
+                     && s3_final_i.slot_kind[slot] == CfiCond && !s3_meta_i.loop.used[slot]
+                     |-> s3_final_i.slot_taken[slot] == base_taken_s3[slot])
+    else $error("slot %0d of a block with TAGE off does not take the bimodal direction", slot);
+  end
+
+  a_loop_off_lookup :
+  assert property (loop_s1_valid_i |-> s1_i.valid && en_s1_i.loop)
+  else $error("loop lookup for a block with the loop predictor off");
+
+  a_loop_off_update :
+  assert property (loop_s2_update_i != '0 |-> s2_i.valid && en_s2_i.loop)
+  else $error("loop counts updated by a block with the loop predictor off");
+
+  a_loop_off_used :
+  assert property (s3_valid_i && !s3_meta_i.en.loop |-> s3_meta_i.loop.used == '0)
+  else $error("block with the loop predictor off took a loop override");
+
+  a_ras_en :
+  assert property (ras_s2_valid_i |-> ras_s2_en_i == en_s2_i.ras)
+  else $error("stack enable of the s2 block differs from its own");
+
+  a_ras_off_op :
+  assert property (ras_s2_valid_i && !ras_s2_en_i |-> ras_s2_op_i == RasNone)
+  else $error("block with the stack off sends a stack operation");
+
+  a_ras_off_read :
+  assert property (s3_valid_i && !s3_meta_i.en.ras |-> !s3_obs_i.ras_valid)
+  else $error("block with the stack off took a return target from the stack");
+
+  // Start state
+  a_running :
+  assert property (running_i == valid_s0_i)
+  else $error("running flag differs from the s0 valid");
+
+  a_running_set :
+  assert property (restart_i.valid |=> running_i)
+  else $error("running flag not set after a restart");
+
+  a_running_kept :
+  assert property (running_i |=> running_i)
+  else $error("running flag fell outside reset");
+
+  // Events
+  a_evt_block :
+  assert property (evt_block_i == s3_valid_i)
+  else $error("block event differs from the s3 write");
+
+  a_evt_override :
+  assert property (evt_override_i == override)
+  else $error("override event differs from the s2 override");
+
+  a_evt_loop_override :
+  assert property (evt_loop_override_i == (s3_valid_i ? loop_used_count : '0))
+  else $error("loop override count differs from the s3 block's loop-provided slots");
+
+  a_evt_ras_underflow :
+  assert property (evt_ras_underflow_i
+                   == (s3_valid_i && $past(ras_s2_underflow_i && s2_i.valid)))
+  else $error("underflow event differs from the s3 block's s2 underflow");
+
   // verilog_format: on
 
 endmodule
 
 bind dbp_pred dbp_pred_checker u_pred_checker (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .sweep_busy_i(sweep_busy_i),
-    .restart_i   (ftq_pred_restart_i),
-    .room_i      (ftq_pred_room_i),
-    .room_last_i (ftq_pred_room_last_i),
-    .ftq_idx_i   (ftq_pred_idx_i),
-    .valid_s0_i  (valid_s0_q),
-    .first_s0_i  (first_s0_q),
-    .pc_s0_i     (pred_s0_pc_o),
-    .guess_s0_i  (guess_s0),
-    .fire_s0_i   (pred_ftq_s0_fire_o),
-    .valid_s1_i  (valid_s1_q),
-    .btb_s1_i    (btb_pred_s1_i),
-    .s1_i        (pred_ftq_s1_o),
-    .valid_s2_i  (valid_s2_q),
-    .guess_s2_i  (guess_s2_q),
-    .s2_i        (pred_ftq_s2_o),
-    .valid_s3_i  (valid_s3_q),
-    .s3_valid_i  (pred_ftq_s3_o.valid),
-    .s3_idx_i    (pred_ftq_s3_o.idx),
-    .s3_final_i  (pred_ftq_s3_o.final_pred)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .sweep_busy_i       (sweep_busy_i),
+    .restart_i          (ftq_pred_restart_i),
+    .room_i             (ftq_pred_room_i),
+    .room_last_i        (ftq_pred_room_last_i),
+    .ftq_idx_i          (ftq_pred_idx_i),
+    .valid_s0_i         (valid_s0_q),
+    .first_s0_i         (first_s0_q),
+    .pc_s0_i            (pred_s0_pc_o),
+    .guess_s0_i         (guess_s0),
+    .fire_s0_i          (pred_ftq_s0_fire_o),
+    .valid_s1_i         (valid_s1_q),
+    .btb_s1_i           (btb_pred_s1_i),
+    .s1_i               (pred_ftq_s1_o),
+    .valid_s2_i         (valid_s2_q),
+    .guess_s2_i         (guess_s2_q),
+    .s2_i               (pred_ftq_s2_o),
+    .valid_s3_i         (valid_s3_q),
+    .s3_valid_i         (pred_ftq_s3_o.valid),
+    .s3_idx_i           (pred_ftq_s3_o.idx),
+    .s3_final_i         (pred_ftq_s3_o.final_pred),
+    .en_i               (reg_pred_en_i),
+    .running_i          (pred_reg_running_o),
+    .tbl_read_i         (pred_tbl_s0_read_o),
+    .tage_read_i        (pred_tage_s0_read_o),
+    .en_s1_i            (en_s1_q),
+    .en_s2_i            (en_s2_q),
+    .s3_meta_i          (pred_ftq_s3_o.meta),
+    .s3_obs_i           (pred_obs_s3_o),
+    .ubtb_train_i       (u_ubtb.pred_ubtb_s3_valid_i),
+    .loop_s1_valid_i    (pred_loop_s1_valid_o),
+    .loop_s2_update_i   (pred_loop_s2_update_o),
+    .ras_s2_valid_i     (pred_ras_s2_valid_o),
+    .ras_s2_en_i        (pred_ras_s2_en_o),
+    .ras_s2_op_i        (pred_ras_s2_op_o),
+    .ras_s2_underflow_i (ras_pred_s2_underflow_i),
+    .evt_block_i        (pred_evt_block_o),
+    .evt_override_i     (pred_evt_override_o),
+    .evt_loop_override_i(pred_evt_loop_override_o),
+    .evt_ras_underflow_i(pred_evt_ras_underflow_o)
 );
