@@ -7,6 +7,7 @@ module dbp_bim
     input  logic         rst_ni,
     input  logic         sweep_busy_i,
     input  sweep_row_t   sweep_row_i,
+    input  logic         pred_bim_s0_read_i,
     input  pc_t          pred_bim_s0_pc_i,
     output bim_ctr_row_t bim_pred_s1_o,
     input  update_t      ftq_bim_u1_i
@@ -51,8 +52,9 @@ module dbp_bim
   row_bits_t ram_wr_data;
   row_bits_t ram_wr_mask;
 
-  // Read the row of the s0 block every cycle
-  assign lookup_en     = 1'b1;
+  // Read the row of the s0 block. The enable carries no restart or override
+  // of this cycle, which stay off the memory enable pins.
+  assign lookup_en     = pred_bim_s0_read_i;
   assign lookup_row_s0 = bim_row(pred_bim_s0_pc_i);
 
   dbp_ram_1r1w #(
@@ -70,10 +72,11 @@ module dbp_bim
   );
 
   // Leave out the slots whose TAGE provider is a tagged table, which train
-  // that table instead
+  // that table instead. A block with TAGE disabled has no such slot.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      slot_tagged_u1[slot] = ftq_bim_u1_i.meta.btb.slot[slot].valid
+      slot_tagged_u1[slot] = ftq_bim_u1_i.meta.en.tage
+                          && ftq_bim_u1_i.meta.btb.slot[slot].valid
                           && (ftq_bim_u1_i.meta.btb.slot[slot].kind == CfiCond)
                           && (ftq_bim_u1_i.meta.btb.slot[slot].offset <= ftq_bim_u1_i.end_offset)
                           && ftq_bim_u1_i.cond_mask[ftq_bim_u1_i.meta.btb.slot[slot].offset]
@@ -81,8 +84,9 @@ module dbp_bim
     end
   end
 
+  // Take no offset from a commit with training off
   always_comb begin
-    train_mask_u1 = ftq_bim_u1_i.cond_mask;
+    train_mask_u1 = ftq_bim_u1_i.train ? ftq_bim_u1_i.cond_mask : '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (slot_tagged_u1[slot]) begin
         train_mask_u1[ftq_bim_u1_i.meta.btb.slot[slot].offset] = 1'b0;
@@ -159,6 +163,9 @@ module dbp_bim
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_update = ^{
     ftq_bim_u1_i.idx,
+    ftq_bim_u1_i.meta.en.ubtb,
+    ftq_bim_u1_i.meta.en.loop,
+    ftq_bim_u1_i.meta.en.ras,
     ftq_bim_u1_i.taken_cfi.kind,
     ftq_bim_u1_i.taken_cfi.rvc,
     ftq_bim_u1_i.taken_cfi.target,

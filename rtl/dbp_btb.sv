@@ -7,9 +7,11 @@ module dbp_btb
     input  logic        rst_ni,
     input  logic        sweep_busy_i,
     input  sweep_row_t  sweep_row_i,
+    input  logic        pred_btb_s0_read_i,
     input  pc_t         pred_btb_s0_pc_i,
     output btb_lookup_t btb_pred_s1_o,
-    input  update_t     ftq_btb_u1_i
+    input  update_t     ftq_btb_u1_i,
+    output logic        btb_alloc_o
 );
 
   typedef logic [BtbWays-1:0] way_mask_t;
@@ -222,8 +224,9 @@ module dbp_btb
   // Lookup
   /////////////////////////////////////////////////////////////////////////////
 
-  // Read the set of the s0 block every cycle
-  assign lookup_en     = 1'b1;
+  // Read the set of the s0 block. The enable carries no restart or override
+  // of this cycle, which stay off the memory enable pins.
+  assign lookup_en     = pred_btb_s0_read_i;
   assign lookup_set_s0 = btb_set(pred_btb_s0_pc_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +284,7 @@ module dbp_btb
   // Training u1: decode the commit and read the flop rows
   /////////////////////////////////////////////////////////////////////////////
 
-  assign train_valid_u1 = ftq_btb_u1_i.valid && !sweep_busy_i;
+  assign train_valid_u1 = ftq_btb_u1_i.valid && ftq_btb_u1_i.train && !sweep_busy_i;
 
   // Find unconfirmed slots and the slot of the taken branch
   assign meta_slot_u1 = ftq_btb_u1_i.meta.btb.slot;
@@ -461,6 +464,9 @@ module dbp_btb
     end
   end
 
+  // Count a new entry
+  assign btb_alloc_o         = train_fire_u2 && alloc_u2;
+
   // Pass the way writes to u3
   assign write_u2.set        = train_u2_q.set;
   assign write_u2.entry      = train_u2_q.entry;
@@ -509,10 +515,12 @@ module dbp_btb
     end
   end
 
-  // The queue index and the direction meta are not used here
+  // The queue index, the enables and the direction meta are not used here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_update;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_update = ^{ftq_btb_u1_i.idx, ftq_btb_u1_i.meta.bim, ftq_btb_u1_i.meta.tage};
+  assign unused_update = ^{
+    ftq_btb_u1_i.idx, ftq_btb_u1_i.meta.en, ftq_btb_u1_i.meta.bim, ftq_btb_u1_i.meta.tage
+  };
 
 endmodule

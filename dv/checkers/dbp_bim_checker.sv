@@ -34,7 +34,8 @@ module dbp_bim_checker
     halfword_mask_t mask;
     mask = update.cond_mask;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (update.meta.btb.slot[slot].valid && (update.meta.btb.slot[slot].kind == CfiCond)
+      if (update.meta.en.tage
+          && update.meta.btb.slot[slot].valid && (update.meta.btb.slot[slot].kind == CfiCond)
           && (update.meta.btb.slot[slot].offset <= update.end_offset)
           && update.cond_mask[update.meta.btb.slot[slot].offset]
           && (update.meta.tage.slot[slot].provider != '0)) begin
@@ -68,8 +69,9 @@ module dbp_bim_checker
     end
   end
 
-  assign trained_u1 = ftq_bim_u1_i.valid && (trained_mask(ftq_bim_u1_i) != '0);
-  assign trained_u3 = update_u3_q.valid && (trained_mask(update_u3_q) != '0);
+  assign trained_u1 = ftq_bim_u1_i.valid && ftq_bim_u1_i.train
+                   && (trained_mask(ftq_bim_u1_i) != '0);
+  assign trained_u3 = update_u3_q.valid && update_u3_q.train && (trained_mask(update_u3_q) != '0);
   assign write_ctr  = ram_wr_data_i;
 
   default clocking cb @(posedge clk_i);
@@ -128,6 +130,9 @@ module dbp_bim_checker
 
   c_back_to_back :
   cover property (trained_u1 ##1 trained_u1);
+
+  c_tage_disabled :
+  cover property (trained_u1 && !ftq_bim_u1_i.meta.en.tage);
 
 endmodule
 

@@ -10,6 +10,7 @@ module dbp_btb_checker
     input logic                                              rst_ni,
     input logic                                              sweep_busy_i,
     input sweep_row_t                                        sweep_row_i,
+    input logic                                              read_s0_i,
     input update_t                                           ftq_btb_u1_i,
     input btb_lookup_t                                       btb_pred_s1_i,
     input offset_t                                           lookup_offset_s1_i,
@@ -35,7 +36,8 @@ module dbp_btb_checker
     input logic                                              ram_wr_en_i       [BtbWays],
     input btb_set_t                                          ram_wr_addr_i,
     input logic        [   BtbEntryWidth-1:0]                ram_wr_data_i     [BtbWays],
-    input logic        [   BtbEntryWidth-1:0]                ram_wr_mask_i     [BtbWays]
+    input logic        [   BtbEntryWidth-1:0]                ram_wr_mask_i     [BtbWays],
+    input logic                                              alloc_event_i
 );
 
   typedef struct packed {
@@ -77,7 +79,7 @@ module dbp_btb_checker
   plru_t plru_u2;
   plru_t new_plru_u2;
   logic in_reset;
-  logic sweep_busy_q;
+  logic read_s1_q;
   logic lookup_known;
   update_t update_u2_q;
   // Only the fields this table trains from are checked
@@ -94,17 +96,17 @@ module dbp_btb_checker
   // Disable on a copy of the reset so that lint does not see it used as a synchronous input.
   assign in_reset    = !rst_ni;
 
-  // Memory rows are unknown until swept, so lookups are checked from the
-  // second cycle after the sweep.
+  // The read data is unknown until the first read after reset, so a lookup is
+  // checked in the cycle after its read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_busy_q <= 1'b1;
+      read_s1_q <= 1'b0;
     end else begin
-      sweep_busy_q <= sweep_busy_i;
+      read_s1_q <= read_s0_i;
     end
   end
 
-  assign lookup_known = !sweep_busy_i && !sweep_busy_q;
+  assign lookup_known = read_s1_q;
 
   // Follow each commit to its memory write
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,9 +202,24 @@ module dbp_btb_checker
     else $error("BTB way %0d lies beyond slot 1 but the block is not cut", w);
   end
 
+  // No lookup reads a row that the sweep is writing
+  a_no_read_in_sweep :
+  assert property (read_s0_i |-> !sweep_busy_i)
+  else $error("BTB read during the sweep");
+
   /////////////////////////////////////////////////////////////////////////////
   // Training decisions
   /////////////////////////////////////////////////////////////////////////////
+
+  // A commit that may not train leaves the flops alone
+  a_untrained_quiet :
+  assert property ((ftq_btb_u1_i.valid && !ftq_btb_u1_i.train) |=> !train_fire_u2_i)
+  else $error("BTB trained from a commit with training off");
+
+  // A new entry is counted exactly when one is allocated
+  a_alloc_event :
+  assert property (alloc_event_i == (train_fire_u2_i && alloc_u2_i))
+  else $error("BTB allocation event differs from the u2 allocation");
 
   // The forwarded row equals the flop row a full read would give now
   a_u2_row_current :
@@ -301,7 +318,7 @@ module dbp_btb_checker
     // A training write comes from the commit two cycles earlier
     a_write_from_commit :
     assert property ((ram_wr_en_i[w] && !sweep_busy_i) |->
-                     update_u3_q.valid && (ram_wr_addr_i == btb_set(
+                     update_u3_q.valid && update_u3_q.train && (ram_wr_addr_i == btb_set(
         update_u3_q.meta.start_pc
     )))
     else $error("BTB way %0d written without a commit", w);
@@ -333,6 +350,9 @@ module dbp_btb_checker
   c_cut_block :
   cover property (lookup_known && btb_pred_s1_i.third);
 
+  c_alloc :
+  cover property (alloc_event_i);
+
   c_forward :
   cover property (train_fire_u2_i && forward_u2_i);
 
@@ -352,6 +372,7 @@ bind dbp_btb dbp_btb_checker u_btb_checker (
     .rst_ni            (rst_ni),
     .sweep_busy_i      (sweep_busy_i),
     .sweep_row_i       (sweep_row_i),
+    .read_s0_i         (pred_btb_s0_read_i),
     .ftq_btb_u1_i      (ftq_btb_u1_i),
     .btb_pred_s1_i     (btb_pred_s1_o),
     .lookup_offset_s1_i(lookup_offset_s1),
@@ -377,5 +398,6 @@ bind dbp_btb dbp_btb_checker u_btb_checker (
     .ram_wr_en_i       (ram_wr_en),
     .ram_wr_addr_i     (ram_wr_addr),
     .ram_wr_data_i     (ram_wr_data),
-    .ram_wr_mask_i     (ram_wr_mask)
+    .ram_wr_mask_i     (ram_wr_mask),
+    .alloc_event_i     (btb_alloc_o)
 );
