@@ -3,18 +3,19 @@
 module dbp_tage
   import dbp_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      sweep_busy_i,
-    input  sweep_row_t                sweep_row_i,
-    input  pc_t                       pred_tage_s0_pc_i,
-    input  folds_t                    hist_tage_s0_folds_i,
-    input  logic       [NumSlots-1:0] pred_tage_s1_bim_taken_i,
-    output tage_s2_t                  tage_pred_s2_o,
-    input  update_t                   ftq_tage_u1_i,
-    output logic                      tage_alloc_o,
-    output logic                      tage_alloc_fail_o,
-    output logic                      tage_useful_reset_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       sweep_busy_i,
+    input  sweep_row_t                 sweep_row_i,
+    input  logic                       pred_tage_s0_read_i,
+    input  pc_t                        pred_tage_s0_pc_i,
+    input  folds_t                     hist_tage_s0_folds_i,
+    input  logic        [NumSlots-1:0] pred_tage_s1_bim_taken_i,
+    output tage_s2_t                   tage_pred_s2_o,
+    input  update_t                    ftq_tage_u1_i,
+    output slot_count_t                tage_alloc_o,
+    output slot_count_t                tage_alloc_fail_o,
+    output logic                       tage_useful_reset_o
 );
 
   localparam int unsigned IdxHighLsb = TageIdxWidth;
@@ -58,6 +59,7 @@ module dbp_tage
   endfunction
 
   logic lookup_en;
+  logic lookup_en_s1_q;
   tage_idx_t [TageTables-1:0] idx_s0;
   tage_tag_t [TageTables-1:0] tag_s0;
   tage_idx_t [TageTables-1:0] idx_s1_q;
@@ -77,8 +79,9 @@ module dbp_tage
   logic [TageTables-1:0][NumSlots-1:0] ram_u3_slot_en;
   tage_ctr_t [TageTables-1:0][NumSlots-1:0] ram_u3_ctr;
 
-  // Read every table each cycle
-  assign lookup_en = 1'b1;
+  // Read the tables for the s0 block. The enable carries no restart or
+  // override of this cycle, which stay off the memory enable pins.
+  assign lookup_en = pred_tage_s0_read_i;
 
   for (genvar t = 0; t < TageTables; t++) begin : g_table
     localparam int unsigned TagWidth = tage_tag_width(t);
@@ -172,6 +175,15 @@ module dbp_tage
     end
   end
 
+  // Load s2 for a block that was read in s0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_en_s1_q <= 1'b0;
+    end else begin
+      lookup_en_s1_q <= lookup_en;
+    end
+  end
+
   // Pick provider and alternate, longest history first
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -232,7 +244,7 @@ module dbp_tage
 
   // Register the directions and meta into s2
   always_ff @(posedge clk_i) begin
-    if (lookup_en) begin
+    if (lookup_en_s1_q) begin
       pred_s2_q <= pred_s1;
     end
   end

@@ -3,19 +3,19 @@
 module dbp_tage_train
   import dbp_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          sweep_busy_i,
-    input  update_t                                       ftq_tage_u1_i,
-    output logic      [TageAltCtrWidth-1:0]               train_lookup_alt_use_o,
-    output logic      [     TageTables-1:0]               train_ram_u3_wr_en_o,
-    output tage_idx_t [     TageTables-1:0]               train_ram_u3_row_o,
-    output tage_tag_t [     TageTables-1:0]               train_ram_u3_tag_o,
-    output logic      [     TageTables-1:0][NumSlots-1:0] train_ram_u3_slot_en_o,
-    output tage_ctr_t [     TageTables-1:0][NumSlots-1:0] train_ram_u3_ctr_o,
-    output logic                                          tage_alloc_o,
-    output logic                                          tage_alloc_fail_o,
-    output logic                                          tage_useful_reset_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            sweep_busy_i,
+    input  update_t                                         ftq_tage_u1_i,
+    output logic        [TageAltCtrWidth-1:0]               train_lookup_alt_use_o,
+    output logic        [     TageTables-1:0]               train_ram_u3_wr_en_o,
+    output tage_idx_t   [     TageTables-1:0]               train_ram_u3_row_o,
+    output tage_tag_t   [     TageTables-1:0]               train_ram_u3_tag_o,
+    output logic        [     TageTables-1:0][NumSlots-1:0] train_ram_u3_slot_en_o,
+    output tage_ctr_t   [     TageTables-1:0][NumSlots-1:0] train_ram_u3_ctr_o,
+    output slot_count_t                                     tage_alloc_o,
+    output slot_count_t                                     tage_alloc_fail_o,
+    output logic                                            tage_useful_reset_o
 );
 
   typedef logic [TageTables-1:0] table_mask_t;
@@ -181,6 +181,7 @@ module dbp_tage_train
   lfsr_t lfsr_slot0_u2;
   lfsr_t lfsr_u2;
   table_mask_t [NumSlots-1:0] alloc_u2;
+  logic [NumSlots-1:0] fail_u2;
   logic [TageTables-1:0][NumSlots-1:0] useful_wr_u2;
   useful_t [TageTables-1:0][NumSlots-1:0] useful_value_u2;
   logic [NumSlots-1:0] useful_clear_first_u2;
@@ -244,8 +245,9 @@ module dbp_tage_train
     end
   end
 
-  assign train_valid_u1 = ftq_tage_u1_i.valid && !sweep_busy_i
-                       && (plan_u1.slot[0].train || plan_u1.slot[1].train);
+  // A block with TAGE disabled leaves every tagged-table state alone
+  assign train_valid_u1 = ftq_tage_u1_i.valid && ftq_tage_u1_i.train && ftq_tage_u1_i.meta.en.tage
+                       && !sweep_busy_i && (plan_u1.slot[0].train || plan_u1.slot[1].train);
 
   // Read the useful rows, taking what the commit in u2 writes this cycle
   always_comb begin
@@ -408,17 +410,23 @@ module dbp_tage_train
     if (!rst_ni) begin
       alt_use_q  <= TageAltCtrInit;
       fail_ctr_q <= '0;
-      lfsr_q     <= TageLfsrSeed;
     end else if (state_en) begin
       if (sweep_busy_i) begin
         alt_use_q  <= TageAltCtrInit;
         fail_ctr_q <= '0;
-        lfsr_q     <= TageLfsrSeed;
       end else begin
         alt_use_q  <= alt_use_u2;
         fail_ctr_q <= fail_ctr_u2;
-        lfsr_q     <= lfsr_u2;
       end
+    end
+  end
+
+  // Step the LFSR, which only reset seeds. A table flush keeps its value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= TageLfsrSeed;
+    end else if (fire_u2) begin
+      lfsr_q <= lfsr_u2;
     end
   end
 
@@ -442,9 +450,10 @@ module dbp_tage_train
     end
   end
 
-  // Events
-  assign tage_alloc_o        = |alloc_u2[0] || |alloc_u2[1];
-  assign tage_alloc_fail_o   = fire_u2 && (result_u2[0].fail || result_u2[1].fail);
+  // Count the events of both slots
+  assign tage_alloc_o = slot_count_t'(|alloc_u2[0]) + slot_count_t'(|alloc_u2[1]);
+  assign fail_u2 = {result_u2[1].fail, result_u2[0].fail} & {NumSlots{fire_u2}};
+  assign tage_alloc_fail_o = slot_count_t'(fail_u2[0]) + slot_count_t'(fail_u2[1]);
   assign tage_useful_reset_o = useful_reset_u2;
 
   // Stage u3
@@ -482,6 +491,9 @@ module dbp_tage_train
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_update = ^{
     ftq_tage_u1_i.idx,
+    ftq_tage_u1_i.meta.en.ubtb,
+    ftq_tage_u1_i.meta.en.loop,
+    ftq_tage_u1_i.meta.en.ras,
     ftq_tage_u1_i.taken_cfi.kind,
     ftq_tage_u1_i.taken_cfi.rvc,
     ftq_tage_u1_i.taken_cfi.target,

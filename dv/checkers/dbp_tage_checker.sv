@@ -6,6 +6,7 @@ module dbp_tage_checker
     input logic clk_i,
     input logic rst_ni,
     input logic sweep_busy_i,
+    input logic read_s0_i,
     input pc_t pc_s0_i,
     input folds_t folds_s0_i,
     input logic [NumSlots-1:0][TageTables-1:0] hit_s1_i,
@@ -15,6 +16,8 @@ module dbp_tage_checker
     input logic [NumSlots-1:0] bim_taken_s1_i,
     input tage_s2_t pred_s2_i,
     input logic update_valid_u1_i,
+    input logic update_train_u1_i,
+    input logic update_enabled_u1_i,
     input tage_prov_t [NumSlots-1:0] update_provider_u1_i,
     input logic [NumSlots-1:0][TageUsefulWidth-1:0] useful_i[TageTables][TageRows],
     input logic fire_u2_i,
@@ -27,9 +30,10 @@ module dbp_tage_checker
     input logic [TageFailCtrWidth-1:0] fail_ctr_i,
     input logic [TageLfsrWidth-1:0] lfsr_i,
     input logic [TageTables-1:0] ram_wr_en_u3_i,
-    input logic alloc_i,
-    input logic alloc_fail_i,
-    input logic useful_reset_i
+    input slot_count_t alloc_i,
+    input slot_count_t alloc_fail_i,
+    input logic useful_reset_i,
+    input logic [NumSlots-1:0] fail_u2_i
 );
 
   typedef logic [TageTables-1:0] table_mask_t;
@@ -43,6 +47,8 @@ module dbp_tage_checker
   logic reset_prev_q;
   tage_idx_t [TageTables-1:0] row_prev_q;
   table_mask_t slot1_wr_prev_q;
+  logic read_s1_q;
+  logic read_s2_q;
 
   // Hash bit by bit from the index and tag equations
   always_comb begin
@@ -99,6 +105,17 @@ module dbp_tage_checker
     end
   end
 
+  // Follow each read to the s2 flops it loads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_s1_q <= 1'b0;
+      read_s2_q <= 1'b0;
+    end else begin
+      read_s1_q <= read_s0_i;
+      read_s2_q <= read_s1_q;
+    end
+  end
+
   // Remember the writes of the commit that reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,16 +166,23 @@ module dbp_tage_checker
 
   default disable iff (in_reset);
 
-  // Lookup hash and selection
+  // Lookup hash and selection, checked for blocks that were read
   for (genvar t = 0; t < TageTables; t++) begin : g_table
     a_index_hash :
-    assert property (past_valid |-> pred_s2_i.meta.row[t].idx == $past(expect_idx_s0[t], 2))
+    assert property (past_valid && read_s2_q |->
+                     pred_s2_i.meta.row[t].idx == $past(expect_idx_s0[t], 2))
     else $error("TAGE T%0d index differs from the hash of the s0 PC and folds", t + 1);
 
     a_tag_hash :
-    assert property (past_valid |-> pred_s2_i.meta.row[t].tag == $past(expect_tag_s0[t], 2))
+    assert property (past_valid && read_s2_q |->
+                     pred_s2_i.meta.row[t].tag == $past(expect_tag_s0[t], 2))
     else $error("TAGE T%0d tag differs from the hash of the s0 PC and folds", t + 1);
   end
+
+  // Without a read the s2 flops hold the last block read
+  a_s2_held :
+  assert property (past_valid && !read_s2_q |-> $stable(pred_s2_i))
+  else $error("TAGE s2 result changed without a read");
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     tage_slot_meta_t meta;
@@ -168,48 +192,50 @@ module dbp_tage_checker
     assign newly = (meta.provider_ctr == '0) || (meta.provider_ctr == '1);
 
     a_provider_longest :
-    assert property (provider_s1_i[slot] == expect_provider_s1[slot])
+    assert property (read_s1_q |-> provider_s1_i[slot] == expect_provider_s1[slot])
     else $error("TAGE slot %0d provider is not the longest hit", slot);
 
     a_alt_second :
-    assert property (alt_s1_i[slot] == expect_alt_s1[slot])
+    assert property (read_s1_q |-> alt_s1_i[slot] == expect_alt_s1[slot])
     else $error("TAGE slot %0d alternate is not the second longest hit", slot);
 
     a_provider_range :
-    assert property (meta.provider <= tage_prov_t'(TageTables))
+    assert property (read_s2_q |-> meta.provider <= tage_prov_t'(TageTables))
     else $error("TAGE slot %0d provider %0d out of range", slot, meta.provider);
 
     a_alt_below_provider :
-    assert property (meta.provider == '0 ? meta.alt == '0 : meta.alt < meta.provider)
+    assert property (read_s2_q |-> (meta.provider == '0 ? meta.alt == '0 : meta.alt < meta.provider))
     else
       $error("TAGE slot %0d alternate T%0d not below provider T%0d", slot, meta.alt, meta.provider);
 
     a_base_ctr_zero :
-    assert property (meta.provider == '0 |-> meta.provider_ctr == '0)
+    assert property (read_s2_q && meta.provider == '0 |-> meta.provider_ctr == '0)
     else $error("TAGE slot %0d reports a counter for the bimodal provider", slot);
 
     a_provider_taken :
-    assert property (past_valid |-> meta.provider_taken == (meta.provider == '0 ? $past(
+    assert property (past_valid && read_s2_q |-> meta.provider_taken == (meta.provider == '0 ? $past(
         bim_taken_s1_i[slot]
     ) : !meta.provider_ctr[TageCtrWidth-1]))
     else $error("TAGE slot %0d provider prediction differs from its counter", slot);
 
     a_alt_base :
-    assert property (past_valid && meta.alt == '0 |-> meta.alt_taken == $past(bim_taken_s1_i[slot]))
+    assert property (past_valid && read_s2_q && meta.alt == '0 |->
+                     meta.alt_taken == $past(bim_taken_s1_i[slot]))
     else $error("TAGE slot %0d alternate T0 differs from the bimodal prediction", slot);
 
     a_direction :
-    assert property (pred_s2_i.taken[slot] == meta.tage_taken)
+    assert property (read_s2_q |-> pred_s2_i.taken[slot] == meta.tage_taken)
     else $error("TAGE slot %0d direction differs from its meta", slot);
 
     a_alt_switch :
-    assert property (past_valid |-> meta.tage_taken == ((meta.provider != '0 && newly && $past(
+    assert property (past_valid && read_s2_q |->
+                     meta.tage_taken == ((meta.provider != '0 && newly && $past(
         alt_use_i[TageAltCtrWidth-1]
     )) ? meta.alt_taken : meta.provider_taken))
     else $error("TAGE slot %0d alternate-use switch chose the wrong prediction", slot);
 
     c_use_alt :
-    cover property (meta.provider != '0 && newly && $past(
+    cover property (read_s2_q && meta.provider != '0 && newly && $past(
         alt_use_i[TageAltCtrWidth-1]
     ) && meta.alt_taken != meta.provider_taken);
   end
@@ -220,6 +246,12 @@ module dbp_tage_checker
     assert property (update_valid_u1_i |-> update_provider_u1_i[slot] <= tage_prov_t'(TageTables))
     else $error("TAGE commit meta of slot %0d names no table", slot);
   end
+
+  // A commit with training off, or from a block with TAGE disabled, changes
+  // nothing in the tagged tables
+  a_untrained_quiet :
+  assert property (update_valid_u1_i && !(update_train_u1_i && update_enabled_u1_i) |=> !fire_u2_i)
+  else $error("TAGE trained from a commit that may not train it");
 
   // Allocation and useful counters
   for (genvar t = 0; t < TageTables; t++) begin : g_useful
@@ -273,10 +305,12 @@ module dbp_tage_checker
   else $error("TAGE useful counters not cleared by the sweep");
 
   a_sweep_state :
-  assert property ($fell(
-      sweep_busy_i
-  ) |-> alt_use_i == TageAltCtrInit && fail_ctr_i == '0 && lfsr_i == TageLfsrSeed)
+  assert property ($fell(sweep_busy_i) |-> alt_use_i == TageAltCtrInit && fail_ctr_i == '0)
   else $error("TAGE counters not set to their initial values by the sweep");
+
+  a_sweep_keeps_lfsr :
+  assert property (sweep_busy_i |=> $stable(lfsr_i))
+  else $error("TAGE allocation LFSR changed during the sweep");
 
   a_fail_below_limit :
   assert property (fail_ctr_i != '1)
@@ -287,22 +321,39 @@ module dbp_tage_checker
   else $error("TAGE allocation LFSR is stuck at zero");
 
   a_reset_on_fail :
-  assert property (useful_reset_i |-> alloc_fail_i)
+  assert property (useful_reset_i |-> alloc_fail_i != '0)
   else $error("TAGE useful-counter reset without a failed allocation");
 
   a_events_at_u2 :
-  assert property (alloc_i || alloc_fail_i || useful_reset_i |-> fire_u2_i)
+  assert property (alloc_i != '0 || alloc_fail_i != '0 || useful_reset_i |-> fire_u2_i)
   else $error("TAGE event outside u2");
+
+  // Each slot counts once, as an allocation or a failed one
+  a_alloc_count :
+  assert property (alloc_i == slot_count_t'(alloc_u2_i[0] != '0) + slot_count_t'(alloc_u2_i[1] != '0))
+  else $error("TAGE allocation count %0d differs from the slots that allocate", alloc_i);
+
+  a_fail_count :
+  assert property (fire_u2_i |-> alloc_fail_i == slot_count_t'(fail_u2_i[0])
+                                                 + slot_count_t'(fail_u2_i[1]))
+  else $error("TAGE failed-allocation count %0d differs from the slots that fail", alloc_fail_i);
+
+  a_alloc_or_fail :
+  assert property (int'(alloc_i) + int'(alloc_fail_i) <= NumSlots)
+  else $error("TAGE counts more allocation decisions than slots");
 
   a_write_after_u2 :
   assert property (ram_wr_en_u3_i != '0 |-> $past(fire_u2_i) && !sweep_busy_i)
   else $error("TAGE memory write without a commit in u2 the cycle before");
 
   c_alloc :
-  cover property (alloc_i);
+  cover property (alloc_i != '0);
 
   c_alloc_two :
-  cover property (alloc_u2_i[0] != '0 && alloc_u2_i[1] != '0);
+  cover property (alloc_i == slot_count_t'(2));
+
+  c_fail_two :
+  cover property (alloc_fail_i == slot_count_t'(2));
 
   c_useful_reset :
   cover property (useful_reset_i);
@@ -316,6 +367,7 @@ bind dbp_tage dbp_tage_checker u_tage_checker (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .sweep_busy_i(sweep_busy_i),
+    .read_s0_i(pred_tage_s0_read_i),
     .pc_s0_i(pred_tage_s0_pc_i),
     .folds_s0_i(hist_tage_s0_folds_i),
     .hit_s1_i({lookup_s1[1].hit, lookup_s1[0].hit}),
@@ -325,6 +377,8 @@ bind dbp_tage dbp_tage_checker u_tage_checker (
     .bim_taken_s1_i(pred_tage_s1_bim_taken_i),
     .pred_s2_i(tage_pred_s2_o),
     .update_valid_u1_i(ftq_tage_u1_i.valid),
+    .update_train_u1_i(ftq_tage_u1_i.train),
+    .update_enabled_u1_i(ftq_tage_u1_i.meta.en.tage),
     .update_provider_u1_i({
       ftq_tage_u1_i.meta.tage.slot[1].provider, ftq_tage_u1_i.meta.tage.slot[0].provider
     }),
@@ -341,5 +395,6 @@ bind dbp_tage dbp_tage_checker u_tage_checker (
     .ram_wr_en_u3_i(ram_u3_wr_en),
     .alloc_i(tage_alloc_o),
     .alloc_fail_i(tage_alloc_fail_o),
-    .useful_reset_i(tage_useful_reset_o)
+    .useful_reset_i(tage_useful_reset_o),
+    .fail_u2_i({u_train.result_u2[1].fail, u_train.result_u2[0].fail})
 );

@@ -26,6 +26,9 @@ TESTS = [
     "test_correlated_triples",
     "test_allocation_invariant",
     "test_reset_in_traffic",
+    "test_alloc_both_slots",
+    "test_disabled_and_untrained",
+    "test_table_flush",
 ]
 
 

@@ -10,7 +10,7 @@ from model.history import Folds, GlobalHistory, block_bits
 from model.tage import ALT_CTR_USE, BASE, S2_BITS, Tage, TagePred, ctr_weak, slot_outcomes
 
 from tage_streams import Adversary
-from tage_types import LOOP_META_BITS, UPDATE_BITS, pack_update
+from tage_types import EN_TAGE, LOOP_META_BITS, UPDATE_BITS, pack_update
 
 CLOCK_NS = 2
 SWEEP_ROWS = 512
@@ -47,10 +47,13 @@ class Block:
     taken_cfi: TakenCfi = TakenCfi()
     end_offset: int = LAST_OFFSET
     commit_after: int = 0
+    tage_en: bool = True
+    train: bool = True
 
 
 @dataclass
 class Drive:
+    s0_read: int
     s0_pc: int
     s0_folds: int
     s1_bim: int
@@ -74,6 +77,9 @@ class TageBench:
         self.active = True
         self.pause_commits = False
         self.on_resolve = None
+        self.disable_rate = 0.0
+        self.untrain_rate = 0.0
+        self.flushing = False
         self._clear_pipeline()
 
     def _clear_pipeline(self):
@@ -82,7 +88,7 @@ class TageBench:
         self.queue = deque()
         self.u1 = None
         self.u3_writes = []
-        self.events = {"alloc": False, "alloc_fail": False, "useful_reset": False}
+        self.events = {"alloc": 0, "alloc_fail": 0, "useful_reset": False}
         self.wrong_left = 0
         self.correct_history = None
         self.recent_commits = deque(maxlen=8)
@@ -107,7 +113,7 @@ class TageBench:
         # u2: flop-held state of the commit taken at u1 last cycle
         alt_before = self.tage.alt_ctr
         writes = []
-        self.events = {"alloc": False, "alloc_fail": False, "useful_reset": False}
+        self.events = {"alloc": 0, "alloc_fail": 0, "useful_reset": False}
         if self.u1 is not None:
             writes = self._train(self.u1)
         if self.tage.alt_ctr != alt_before and s1_block is not None:
@@ -122,6 +128,7 @@ class TageBench:
         self.u1 = commit
 
         drive = Drive(
+            s0_read=self._read_enable(block),
             s0_pc=block.spec.pc if block is not None else self.rng.getrandbits(38),
             s0_folds=block.folds.pack() if block is not None else self._random_folds(),
             s1_bim=self._bim_bits(s1_block),
@@ -131,6 +138,13 @@ class TageBench:
         self.s1 = block
         self.cycle = cycle + 1
         return drive
+
+    def _read_enable(self, block):
+        """The memories are read for a block with TAGE enabled, and at random in an
+        idle cycle outside the sweep, as for a block that is squashed later."""
+        if block is not None:
+            return int(block.tage_en)
+        return int(self.active and self.rng.random() < 0.3)
 
     def _random_folds(self):
         return Folds.of(self.rng.getrandbits(700)).pack()
@@ -166,6 +180,7 @@ class TageBench:
             folds=folds,
             read=read,
             bim_ctrs=self.bim.read(spec.pc),
+            tage_en=not (self.disable_rate and self.rng.random() < self.disable_rate),
         )
         self.serial += 1
 
@@ -287,6 +302,8 @@ class TageBench:
 
         low, high = self.latency
         block.commit_after = block.s0_cycle + max(MIN_COMMIT_LATENCY, self.rng.randint(low, high))
+        if self.flushing:
+            block.train = False
         self.queue.append(block)
 
     def _count_lookup(self, block):
@@ -299,14 +316,17 @@ class TageBench:
                     self.cover["alt_prediction_used"] += 1
 
     def _pick_commit(self):
-        if not self.queue or self.pause_commits or not self.active:
+        if not self.queue or self.pause_commits or not (self.active or self.flushing):
             return None
         head = self.queue[0]
         if self.cycle < head.commit_after or head.seen is None:
             return None
         if self.rng.random() >= self.commit_rate:
             return None
-        return self.queue.popleft()
+        block = self.queue.popleft()
+        if self.untrain_rate and self.rng.random() < self.untrain_rate:
+            block.train = False
+        return block
 
     def _update_word(self, block):
         if block is None:
@@ -314,6 +334,10 @@ class TageBench:
             return self.rng.getrandbits(UPDATE_BITS - 1) if self.rng.random() < 0.5 else 0
         spec = block.spec
         seen_meta = block.seen & ((1 << (S2_BITS - NUM_SLOTS)) - 1)
+        # The other enables must not matter here, so they are random
+        enables = self.rng.getrandbits(4) & ~EN_TAGE
+        if block.tage_en:
+            enables |= EN_TAGE
         return pack_update(
             valid=1,
             idx=block.serial & 63,
@@ -325,19 +349,38 @@ class TageBench:
             bim_ctrs=block.bim_ctrs,
             tage_meta=seen_meta,
             loop_meta=self.rng.getrandbits(LOOP_META_BITS),
+            train=int(block.train),
+            enables=enables,
         )
 
     def _train(self, block):
         spec = block.spec
         outcomes = slot_outcomes(spec.slots, block.end_offset, block.cond_mask, block.taken_cfi)
+        if not block.train:
+            # A commit with training off leaves every table alone
+            self.cover["untrained_commits"] += 1
+            return []
+        if not block.tage_en:
+            # A block with TAGE disabled trains the base only, which is not in this unit
+            self.cover["tage_disabled_commits"] += 1
+            commit = Commit(block.serial & 63, block.cond_mask, block.taken_cfi)
+            self.bim_writes = self.bim.train(Meta(spec.pc, spec.slots, block.bim_ctrs), commit)
+            return []
         model_events = Counter(self.tage.events)
         writes, events = self.tage.train(block.pred.meta, outcomes)
-        self.events = events
+        # The counts are per slot, taken from the model's own running totals
+        self.events = {
+            "alloc": self.tage.events["alloc"] - model_events["alloc"],
+            "alloc_fail": self.tage.events["alloc_fail"] - model_events["alloc_fail"],
+            "useful_reset": bool(events["useful_reset"]),
+        }
         for name in ("alloc_second", "alloc_past_useful"):
             self.cover[name] += self.tage.events[name] - model_events[name]
-        for name, value in events.items():
+        for name, value in self.events.items():
             if value:
                 self.cover[name] += 1
+            if value == 2:
+                self.cover[f"{name}_both_slots"] += 1
         if any(outcome is not None for outcome in outcomes):
             self.cover["trained_commits"] += 1
         rows = {(table, row) for table, (row, _) in enumerate(block.pred.meta.rows)}
@@ -369,12 +412,44 @@ class TageBench:
         self.history.reset()
         self._clear_pipeline()
 
+    def start_flush(self):
+        """Start of a table flush: no block enters s0, the commit whose u2 falls
+        in the first sweep cycle is dropped, and every block predicted before the
+        sweep commits with training off, during the sweep or after it."""
+        self.active = False
+        self.flushing = True
+        self.u1 = None
+        for block in self.queue:
+            block.train = False
+
+    def flush_model(self):
+        """End of a table flush: the tables are back at their initial state and
+        the LFSR keeps its value."""
+        self.flushing = False
+        lfsr = self.tage.lfsr
+        self.tage.reset()
+        self.tage.lfsr = lfsr
+        self.bim.reset()
+        self.u3_writes = []
+        self.last_u3_applied = []
+        self.bim_writes = []
+        self.pending_bim = []
+        for block in self.queue:
+            block.train = False
+            if block.seen is None:
+                block.seen = 0
+
     # Comparison
 
     def compare_s2(self, seen_s2):
         """The block in s2 this cycle against its model prediction, before the cycle's model step."""
         block = self.s2
         if block is None:
+            return
+        if not block.tage_en:
+            # Unread, so s2 holds an older block. The commit carries a zero meta.
+            block.seen = 0
+            self.cover["tage_disabled_blocks"] += 1
             return
         block.seen = seen_s2
         expected = block.pred.pack()
@@ -384,8 +459,8 @@ class TageBench:
 
     def compare_events(self, seen_events):
         """Event pulses against the u2 decisions of the cycle's model step."""
-        expected_events = (self.events["alloc"], self.events["alloc_fail"], self.events["useful_reset"])
-        if tuple(bool(value) for value in seen_events) != expected_events:
+        expected_events = (self.events["alloc"], self.events["alloc_fail"], int(self.events["useful_reset"]))
+        if tuple(int(value) for value in seen_events) != expected_events:
             raise Mismatch(
                 f"cycle {self.cycle - 1}: events alloc/fail/reset seen {tuple(int(v) for v in seen_events)}, "
                 f"expected {tuple(int(v) for v in expected_events)} (u2 of the commit taken the cycle before)"

@@ -20,6 +20,7 @@ FOLDS_BITS = TAGE_TABLES * FOLD_BITS
 # Clock, reset and sweep
 
 def drive(dut, values):
+    dut.pred_tage_s0_read_i.value = values.s0_read
     dut.pred_tage_s0_pc_i.value = values.s0_pc
     dut.hist_tage_s0_folds_i.value = values.s0_folds
     dut.pred_tage_s1_bim_taken_i.value = values.s1_bim
@@ -107,6 +108,37 @@ async def start(dut, seed, stream, **options):
     dut._log.info("reset released, sweeping %d rows", SWEEP_ROWS)
     await sweep(bench)
     return bench
+
+
+async def flush(bench):
+    """A table flush in mid-traffic. The sweep starts with blocks in s1 and s2 and
+    commits in u1 to u3. The blocks finish from the old tables and are compared.
+    Commits go on with training off early in the sweep, then pause so that some
+    are left for after it."""
+    dut = bench.dut
+    bench.start_flush()
+    dut._log.info("table flush at bench cycle %d, %d blocks queued", bench.cycle, len(bench.queue))
+    for row in range(SWEEP_ROWS):
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        seen_s2, seen_events = sample(dut)
+        await FallingEdge(dut.clk_i)
+        bench.compare_s2(seen_s2)
+        bench.pause_commits = row >= 8
+        dut.sweep_busy_i.value = 1
+        dut.sweep_row_i.value = row
+        values = bench.step()
+        bench.compare_events(seen_events)
+        drive(dut, values)
+    await FallingEdge(dut.clk_i)
+    dut.sweep_busy_i.value = 0
+    dut.sweep_row_i.value = 0
+    bench.flush_model()
+    bench.pause_commits = False
+    bench.active = True
+    drive(dut, bench.step())
+    bench.cover["flushes"] += 1
+    bench.cover["queued_after_flush"] += len(bench.queue)
 
 
 async def reset_in_traffic(bench):
@@ -345,3 +377,58 @@ async def test_reset_in_traffic(dut):
             assert bench.cover["compared"] == compared + 1, "the first block after the sweep was not compared"
     require(bench, compared=4000, alloc=100)
 
+
+
+@cocotb.test()
+async def test_alloc_both_slots(dut):
+    """One commit mispredicts both slots from the base, so both allocate and the count is 2."""
+    pc_b = 0x2345_6781
+    slots_b = (Slot(True, 2, CfiKind.COND, False, 0x200, 1), Slot(True, 9, CfiKind.COND, True, 0x300, 2))
+    pc_c = 0x3456_7812
+    slots_c = (Slot(True, 4, CfiKind.COND, False, 0x400, 0), Slot(True, 12, CfiKind.COND, False, 0x500, 3))
+    steps = [
+        (pc_b, slots_b, (False, False), (True, True)),
+        (pc_c, slots_c, (True, None), (False, False)),
+        (pc_c, slots_c, (False, True), (True, False)),
+        (pc_b, slots_b, (False, False), (True, True)),
+    ]
+    stream = ScriptStream(steps)
+    bench = await start(dut, 81, stream, latency=(6, 6), commit_rate=1.0)
+    await run(bench, len(stream.steps) + 20)
+    report(dut, bench, "allocation for both slots")
+    assert stream.done()
+    require(bench, compared=len(steps), commits=len(steps), alloc_both_slots=2)
+
+
+@cocotb.test()
+async def test_disabled_and_untrained(dut):
+    """Blocks with TAGE disabled are not read and train nothing, and commits with
+    training off change nothing, the LFSR included."""
+    seed = 91
+    bench = await start(dut, seed, ProgramStream(random.Random(seed)), latency=(6, 20))
+    bench.idle_rate = 0.05
+    await run(bench, 1000)
+    bench.disable_rate = 0.3
+    bench.untrain_rate = 0.2
+    await run(bench, 4000)
+    report(dut, bench, "TAGE disabled and training off")
+    require(bench, compared=3000, alloc=200, alloc_second=20, tage_disabled_blocks=500,
+            tage_disabled_commits=300, untrained_commits=300)
+
+
+@cocotb.test()
+async def test_table_flush(dut):
+    """Table flushes in mid-traffic leave the tables as after reset but keep the LFSR."""
+    seed = 101
+    bench = await start(dut, seed, ProgramStream(random.Random(seed)), latency=(6, 16))
+    for round_number in range(3):
+        await run(bench, 1500)
+        report(dut, bench, f"round {round_number}")
+        second_before = bench.cover["alloc_second"]
+        await flush(bench)
+        compared = bench.cover["compared"]
+        await run(bench, 3)
+        assert bench.cover["compared"] > compared, "no block compared right after the sweep"
+        await run(bench, 1500)
+        assert bench.cover["alloc_second"] > second_before, "no LFSR-chosen allocation after the flush"
+    require(bench, flushes=3, queued_after_flush=3, untrained_commits=10, compared=7000, alloc=300)

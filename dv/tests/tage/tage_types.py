@@ -10,6 +10,14 @@ IDX_WIDTH = 6
 WAY_WIDTH = 2
 BIM_CTR_WIDTH = 2
 LOOP_META_BITS = 2 * NUM_SLOTS
+EN_BITS = 4
+
+# ctrl_en_t bits
+EN_UBTB = 1 << 0
+EN_TAGE = 1 << 1
+EN_LOOP = 1 << 2
+EN_RAS = 1 << 3
+EN_ALL = EN_UBTB | EN_TAGE | EN_LOOP | EN_RAS
 
 
 def pack_fields(fields):
@@ -64,18 +72,21 @@ def pack_array(values, width):
     return word
 
 
-def pack_update(valid, idx, cond_mask, taken_cfi, end_offset, start_pc, btb_slots, bim_ctrs, tage_meta, loop_meta):
-    """update_t with an ftq_meta_t of start PC, BTB slots, bimodal row, TAGE meta and loop meta."""
+def pack_update(valid, idx, cond_mask, taken_cfi, end_offset, start_pc, btb_slots, bim_ctrs, tage_meta, loop_meta,
+                train=1, enables=EN_ALL):
+    """update_t with an ftq_meta_t of start PC, enables, BTB slots, bimodal row, TAGE meta and loop meta."""
     btb = pack_array([pack_btb_slot(slot) for slot in btb_slots], BTB_SLOT_BITS)
     bim = pack_array(list(bim_ctrs), BIM_CTR_WIDTH)
     return pack_fields(
         [
             (valid, 1),
+            (train, 1),
             (idx, IDX_WIDTH),
             (cond_mask, CHUNK_HALFWORDS),
             (pack_cfi(taken_cfi), CFI_BITS),
             (end_offset, OFFSET_WIDTH),
             (start_pc, PC_WIDTH),
+            (enables, EN_BITS),
             (btb, NUM_SLOTS * BTB_SLOT_BITS),
             (bim, CHUNK_HALFWORDS * BIM_CTR_WIDTH),
             (tage_meta, META_BITS),
@@ -85,6 +96,6 @@ def pack_update(valid, idx, cond_mask, taken_cfi, end_offset, start_pc, btb_slot
 
 
 UPDATE_BITS = (
-    1 + IDX_WIDTH + CHUNK_HALFWORDS + CFI_BITS + OFFSET_WIDTH + PC_WIDTH
+    2 + IDX_WIDTH + CHUNK_HALFWORDS + CFI_BITS + OFFSET_WIDTH + PC_WIDTH + EN_BITS
     + NUM_SLOTS * BTB_SLOT_BITS + CHUNK_HALFWORDS * BIM_CTR_WIDTH + META_BITS + LOOP_META_BITS
 )
