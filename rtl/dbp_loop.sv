@@ -24,7 +24,7 @@ module dbp_loop
   // Commit broadcast at u1
   input  update_t                    ftq_loop_u1_i,
   // Counter event
-  output logic                       loop_alloc_o
+  output slot_count_t                loop_alloc_o
 );
 
   typedef logic [LoopEntries-1:0] entry_mask_t;
@@ -80,7 +80,7 @@ module dbp_loop
   loop_count_t [LoopEntries-1:0] train_trip;
   entry_mask_t train_confident;
   entry_mask_t train_alloc_u2;
-  logic train_alloc_u3;
+  slot_count_t train_alloc_u3;
 
   // Speculative counts
   loop_count_t [LoopEntries-1:0] spec_q;
@@ -98,7 +98,9 @@ module dbp_loop
   loop_s2_t loop_s1;
 
   // s2
-  loop_s2_t loop_s2_q;
+  logic [NumSlots-1:0] slot_hit_s2_q;
+  loop_s2_t lookup_s2_q;
+  loop_s2_t loop_s2;
   slot_masks_t hit_s2_q;
   offset_t [NumSlots-1:0] offset_s2_q;
   slot_masks_t hit_apply_s2;
@@ -207,28 +209,50 @@ module dbp_loop
     end
   end
 
+  // Register the hits into s2. Without a valid s1 block, which includes a
+  // block with the loop disabled, s2 holds a miss, so that block changes no
+  // count in s2 and its checkpoint records no hit for the restore.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loop_s2_q   <= '0;
-      hit_s2_q    <= '0;
+      slot_hit_s2_q <= '0;
+      hit_s2_q      <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        slot_hit_s2_q[slot] <= pred_loop_s1_valid_i && loop_s1[slot].hit;
+        hit_s2_q[slot]      <= pred_loop_s1_valid_i ? hit_s1[slot] : '0;
+      end
+    end
+  end
+
+  // Register the rest of the lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_s2_q <= '0;
       offset_s2_q <= '0;
     end else if (pred_loop_s1_valid_i) begin
-      loop_s2_q <= loop_s1;
-      hit_s2_q  <= hit_s1;
+      lookup_s2_q <= loop_s1;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         offset_s2_q[slot] <= btb_loop_s1_i.slot[slot].offset;
       end
     end
   end
 
-  assign loop_pred_s2_o = loop_s2_q;
+  // Combine the hits with the rest of the lookup
+  always_comb begin
+    loop_s2 = lookup_s2_q;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      loop_s2[slot].hit = slot_hit_s2_q[slot];
+    end
+  end
+
+  assign loop_pred_s2_o = loop_s2;
 
   // Snapshot the counts before the s2 update
   always_comb begin
     checkpoint_s2.count = spec_q;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      checkpoint_s2.slot[slot].hit    = loop_s2_q[slot].hit;
-      checkpoint_s2.slot[slot].idx    = loop_s2_q[slot].idx;
+      checkpoint_s2.slot[slot].hit    = loop_s2[slot].hit;
+      checkpoint_s2.slot[slot].idx    = loop_s2[slot].idx;
       checkpoint_s2.slot[slot].offset = offset_s2_q[slot];
     end
   end

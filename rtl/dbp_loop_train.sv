@@ -16,7 +16,7 @@ module dbp_loop_train
   output logic        [LoopEntries-1:0] train_loop_confident_o,
   // Entries allocated by the commit in u2, and its event one cycle later
   output logic        [LoopEntries-1:0] train_loop_alloc_u2_o,
-  output logic                          train_loop_alloc_u3_o
+  output slot_count_t                   train_loop_alloc_u3_o
 );
 
   typedef logic [LoopEntries-1:0] entry_mask_t;
@@ -125,6 +125,7 @@ module dbp_loop_train
   logic entry_en;
 
   // u1
+  logic valid_u1;
   slot_train_t [NumSlots-1:0] slot_u1;
   entry_mask_t [NumSlots-1:0] hit_u1;
   logic [NumSlots-1:0][NumSlots-1:0] same_prev_u1;
@@ -161,14 +162,20 @@ module dbp_loop_train
   entry_mask_t changed_d;
   entry_mask_t [NumSlots-1:0] new_tag_d;
 
-  logic alloc_u3_q;
+  slot_count_t alloc_u3_q;
 
-  // Find the branch, the outcome and the loop meta of each slot
+  // Take the commits that train with the loop predictor enabled. A commit in
+  // u1 during the sweep would write the table after it, so it is dropped.
+  assign valid_u1 = ftq_loop_u1_i.valid && ftq_loop_u1_i.train && ftq_loop_u1_i.meta.en.loop
+                 && !sweep_busy_i;
+
+  // Find the branch, the outcome and the loop meta of each slot. With TAGE
+  // disabled the TAGE meta is zero and the slot took the bimodal direction.
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       offset_t offset;
       offset = ftq_loop_u1_i.meta.btb.slot[slot].offset;
-      slot_u1[slot].train = ftq_loop_u1_i.valid && ftq_loop_u1_i.meta.btb.slot[slot].valid
+      slot_u1[slot].train = valid_u1 && ftq_loop_u1_i.meta.btb.slot[slot].valid
                             && (ftq_loop_u1_i.meta.btb.slot[slot].kind == CfiCond)
                             && (offset <= ftq_loop_u1_i.end_offset)
                             && ftq_loop_u1_i.cond_mask[offset];
@@ -176,7 +183,9 @@ module dbp_loop_train
                               && (ftq_loop_u1_i.taken_cfi.offset == offset);
       slot_u1[slot].used = ftq_loop_u1_i.meta.loop.used[slot];
       slot_u1[slot].loop_taken = ftq_loop_u1_i.meta.loop.taken[slot];
-      slot_u1[slot].tage_taken = ftq_loop_u1_i.meta.tage.slot[slot].tage_taken;
+      slot_u1[slot].tage_taken = ftq_loop_u1_i.meta.en.tage ?
+          ftq_loop_u1_i.meta.tage.slot[slot].tage_taken :
+          ftq_loop_u1_i.meta.bim.ctr[offset][BimCtrWidth-1];
       slot_u1[slot].tag = loop_tag({ftq_loop_u1_i.meta.start_pc[PcWidth-1:OffsetWidth], offset});
     end
   end
@@ -198,7 +207,7 @@ module dbp_loop_train
     if (!rst_ni) begin
       valid_u2_q <= 1'b0;
     end else begin
-      valid_u2_q <= ftq_loop_u1_i.valid;
+      valid_u2_q <= valid_u1;
     end
   end
 
@@ -207,7 +216,7 @@ module dbp_loop_train
       slot_u2_q      <= '0;
       hit_u2_q       <= '0;
       same_prev_u2_q <= '0;
-    end else if (ftq_loop_u1_i.valid) begin
+    end else if (valid_u1) begin
       slot_u2_q      <= slot_u1;
       hit_u2_q       <= hit_u1;
       same_prev_u2_q <= same_prev_u1;
@@ -315,12 +324,14 @@ module dbp_loop_train
     end
   end
 
-  // Allocation event
+  // Count the allocations of both slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_u3_q <= 1'b0;
+      alloc_u3_q <= '0;
+    end else if (sweep_busy_i) begin
+      alloc_u3_q <= '0;
     end else begin
-      alloc_u3_q <= !sweep_busy_i && |(alloc0_u2 | alloc1_u2);
+      alloc_u3_q <= slot_count_t'(|alloc0_u2) + slot_count_t'(|alloc1_u2);
     end
   end
 
@@ -346,7 +357,8 @@ module dbp_loop_train
   always_comb begin
     unused_update = ^{ftq_loop_u1_i.idx, ftq_loop_u1_i.taken_cfi.kind, ftq_loop_u1_i.taken_cfi.rvc,
                       ftq_loop_u1_i.taken_cfi.target, ftq_loop_u1_i.meta.start_pc[OffsetWidth-1:0],
-                      ftq_loop_u1_i.meta.bim, ftq_loop_u1_i.meta.tage.row};
+                      ftq_loop_u1_i.meta.en.ubtb, ftq_loop_u1_i.meta.en.ras, ftq_loop_u1_i.meta.bim,
+                      ftq_loop_u1_i.meta.tage.row};
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       unused_update ^= ^{ftq_loop_u1_i.meta.btb.slot[slot].rvc,
                          ftq_loop_u1_i.meta.btb.slot[slot].target,

@@ -13,10 +13,11 @@ module dbp_loop_checker
   input logic                                           pred_loop_s3_valid_i,
   input logic                                           ftq_loop_restore_valid_i,
   input loop_s2_t                                       loop_pred_s2_o,
-  input logic                                           loop_alloc_o,
+  input slot_count_t                                    loop_alloc_o,
   input logic        [LoopEntries-1:0]                  train_valid,
   input loop_tag_t   [LoopEntries-1:0]                  train_tag,
   input logic        [LoopEntries-1:0]                  train_alloc_u2,
+  input logic        [   NumSlots-1:0]                  slot_alloc_u2,
   input loop_count_t [LoopEntries-1:0]                  spec_q,
   input logic        [   NumSlots-1:0][LoopEntries-1:0] hit_s1,
   input logic        [   NumSlots-1:0][LoopEntries-1:0] hit_s2_q,
@@ -118,10 +119,18 @@ module dbp_loop_checker
   assert property (restore_valid_q && restore_voided_q |-> restore_apply == '0)
   else $error("voided entry applies outcomes on restore");
 
+  // A block without a valid s1 lookup reaches s2 as a miss
+  a_invalid_s1_misses :
+  assert property (past_valid_q && !$past(pred_loop_s1_valid_i) |->
+                   hit_s2_q == '0 && loop_pred_s2_o[0].hit == 1'b0 && loop_pred_s2_o[1].hit == 1'b0)
+  else $error("s2 holds a loop hit without a valid s1 lookup");
+
   // Outputs
   a_alloc_event :
-  assert property (past_valid_q |-> loop_alloc_o == $past(|train_alloc_u2 && !sweep_busy_i))
-  else $error("allocation event does not follow the u2 allocation");
+  assert property (past_valid_q |-> loop_alloc_o == $past(
+      sweep_busy_i ? 2'd0 : slot_count_t'(slot_alloc_u2[0]) + slot_count_t'(slot_alloc_u2[1])
+  ))
+  else $error("allocation count does not follow the u2 allocations");
 
   a_outputs_known :
   assert property (!$isunknown({loop_pred_s2_o, loop_alloc_o}))
@@ -143,6 +152,9 @@ module dbp_loop_checker
   c_restore_voided :
   cover property (restore_valid_q && restore_voided_q);
 
+  c_alloc_both_slots :
+  cover property (loop_alloc_o == 2'd2);
+
 endmodule
 
 bind dbp_loop dbp_loop_checker u_dbp_loop_checker (
@@ -160,6 +172,7 @@ bind dbp_loop dbp_loop_checker u_dbp_loop_checker (
   .train_valid             (train_valid),
   .train_tag               (train_tag),
   .train_alloc_u2          (train_alloc_u2),
+  .slot_alloc_u2           ({|u_train.alloc1_u2, |u_train.alloc0_u2}),
   .spec_q                  (spec_q),
   .hit_s1                  (hit_s1),
   .hit_s2_q                (hit_s2_q),

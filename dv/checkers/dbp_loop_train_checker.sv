@@ -8,6 +8,8 @@ module dbp_loop_train_checker
   input logic                                         clk_i,
   input logic                                         rst_ni,
   input logic                                         sweep_busy_i,
+  input logic                                         update_valid_u1_i,
+  input logic                                         update_trains_u1_i,
   input logic      [LoopEntries-1:0][ EntryWidth-1:0] entry_q,
   input logic                                         valid_u2_q,
   input logic      [   NumSlots-1:0]                  train_u2,
@@ -109,6 +111,12 @@ module dbp_loop_train_checker
   assert property (|alloc1_u2 |-> |(alloc1_u2 & valid_after_u2))
   else $error("slot 1 allocation left the entry invalid");
 
+  // A commit with training off, or from a block with the loop disabled, is
+  // dropped before u2
+  a_untrained_dropped :
+  assert property (update_valid_u1_i && !update_trains_u1_i |=> !valid_u2_q)
+  else $error("loop trained from a commit that may not train it");
+
   // Training writes only in u2
   a_quiet_without_commit :
   assert property (!valid_u2_q && !sweep_busy_i |=> $stable(entry_q))
@@ -132,6 +140,8 @@ bind dbp_loop_train dbp_loop_train_checker #(
   .clk_i          (clk_i),
   .rst_ni         (rst_ni),
   .sweep_busy_i   (sweep_busy_i),
+  .update_valid_u1_i(ftq_loop_u1_i.valid),
+  .update_trains_u1_i(ftq_loop_u1_i.train && ftq_loop_u1_i.meta.en.loop),
   .entry_q        (entry_q),
   .valid_u2_q     (valid_u2_q),
   .train_u2       (train_u2),

@@ -24,6 +24,7 @@ TESTS = [
     "test_restore_meets_alloc",
     "test_table_flush",
     "test_reset_in_traffic",
+    "test_disabled_parts",
 ]
 
 

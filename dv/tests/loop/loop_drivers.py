@@ -1,10 +1,10 @@
 """Stimulus for the loop predictor: a random driver that keeps the stage rules, and a
 pipeline that predicts a generated program down true and wrong paths."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from loop_harness import CycleInputs, Final, Lookup, Restore
-from loop_ports import CFI_COND, CFI_JUMP, CFI_NONE, BtbSlot, Update
+from loop_ports import CFI_COND, CFI_JUMP, CFI_NONE, EN_ALL, EN_LOOP, EN_TAGE, BtbSlot, Update
 
 FTQ_DEPTH = 64
 FTQ_ROOM = FTQ_DEPTH - 2
@@ -14,6 +14,21 @@ LAST_OFFSET = 15
 def fallthrough(pc):
     """Start of the instruction after a 4-byte instruction at pc."""
     return pc + 2
+
+
+def random_bim_ctrs(rng):
+    return tuple(rng.randrange(4) for _ in range(LAST_OFFSET + 1))
+
+
+def enables_of(rng, loop_en, tage_en):
+    """CTRL enables of a block. The micro-BTB and return stack bits are random, because the
+    loop predictor must ignore them."""
+    value = rng.getrandbits(4) & ~(EN_LOOP | EN_TAGE)
+    if loop_en:
+        value |= EN_LOOP
+    if tage_en:
+        value |= EN_TAGE
+    return value
 
 
 # Random driver
@@ -40,8 +55,15 @@ class RandomDriver:
     """Every port at random, within the stage rules of the prediction pipeline."""
 
     def __init__(self, harness, rng, chunks=8, aliases=4, commit_rate=0.8, redirect_rate=0.04,
-                 sweep_rate=0.002, s1_rate=0.85, s2_rate=0.85, repeat_rate=0.2):
+                 sweep_rate=0.002, s1_rate=0.85, s2_rate=0.85, repeat_rate=0.2, loop_off_rate=0.0,
+                 tage_off_rate=0.0, untrain_rate=0.0):
         self.harness = harness
+        self.loop_off_rate = loop_off_rate
+        self.tage_off_rate = tage_off_rate
+        self.untrain_rate = untrain_rate
+        # The enables and the bimodal row are drawn only when a knob asks for them, so that the
+        # other tests keep their stimulus
+        self.vary_enables = bool(loop_off_rate or tage_off_rate or untrain_rate)
         self.repeat_rate = repeat_rate
         self.last_block = None
         self.rng = rng
@@ -77,7 +99,8 @@ class RandomDriver:
     def random_block(self):
         chunk = self.rng.choice(self.chunks)
         start, slots, third = self.random_slots()
-        return Lookup((chunk << 4) | start, slots, third)
+        enabled = not (self.loop_off_rate and self.rng.random() < self.loop_off_rate)
+        return Lookup((chunk << 4) | start, slots, third, enabled)
 
     def final_directions(self, lookup, preds):
         taken = [False, False]
@@ -149,6 +172,17 @@ class RandomDriver:
             override = self.rng.random() < 0.3
             used.append(override)
             loop_taken.append(outcome if self.rng.random() < 0.8 else not outcome)
+        extra = {}
+        if self.vary_enables:
+            loop_en = not (self.loop_off_rate and self.rng.random() < self.loop_off_rate)
+            tage_en = not (self.tage_off_rate and self.rng.random() < self.tage_off_rate)
+            extra = {
+                "train": not (self.untrain_rate and self.rng.random() < self.untrain_rate),
+                "enables": enables_of(self.rng, loop_en, tage_en),
+                "bim_ctrs": random_bim_ctrs(self.rng),
+            }
+            if not loop_en:
+                used = [False, False]
         return Update(
             idx=self.rng.randrange(64),
             cond_mask=cond_mask,
@@ -162,6 +196,7 @@ class RandomDriver:
             tage_taken=tuple(tage),
             used=tuple(used),
             loop_taken=tuple(loop_taken),
+            **extra,
         )
 
     async def step(self):
@@ -352,6 +387,10 @@ class Block:
     used: tuple = (False, False)
     loop_taken: tuple = (False, False)
     tage: tuple = (False, False)
+    loop_en: bool = True
+    tage_en: bool = True
+    train: bool = True
+    bim_ctrs: tuple = (0,) * (LAST_OFFSET + 1)
 
     def slots(self):
         slots = [BtbSlot(True, b.offset, b.kind, b.target, b.ident % 4) for b in self.branches]
@@ -375,8 +414,12 @@ class PipelineDriver:
 
     def __init__(self, harness, rng, program, oracle, junk_rate=0.06, issue_rate=0.9, commit_rate=0.6,
                  replay_rate=0.02, redirect_delay=(0, 12), commit_latency=2, tage_right=0.8,
-                 tage_loop_dir=0.85):
+                 tage_loop_dir=0.85, loop_off_rate=0.0, tage_off_rate=0.0, untrain_rate=0.0):
         self.harness = harness
+        self.loop_off_rate = loop_off_rate
+        self.tage_off_rate = tage_off_rate
+        self.untrain_rate = untrain_rate
+        self.vary_enables = bool(loop_off_rate or tage_off_rate or untrain_rate)
         self.rng = rng
         self.program = program
         self.oracle = oracle
@@ -403,6 +446,13 @@ class PipelineDriver:
         self.next_idx = 0
         self.redirect = None
 
+    def flush(self, cycles):
+        """A table flush: the sweep runs for some cycles, and no block predicted before it
+        ever trains."""
+        self.sweep_left = cycles
+        for block in self.ftq:
+            block.train = False
+
     # Directions of one block in s2
 
     def tage_guess(self, branch, actual):
@@ -427,6 +477,8 @@ class PipelineDriver:
         used = [False, False]
         loop_taken = [False, False]
         tage = [rng.random() < 0.5, rng.random() < 0.5]
+        if self.vary_enables:
+            block.bim_ctrs = random_bim_ctrs(rng)
         actual_path = block.true_path
         mispredict = None
         executed = []
@@ -449,7 +501,10 @@ class PipelineDriver:
             if actual_path and mispredict is None:
                 actual = self.oracle.outcome(branch)
                 executed.append((branch, actual))
-            tage[slot] = self.tage_guess(branch, actual)
+            if block.tage_en:
+                tage[slot] = self.tage_guess(branch, actual)
+            else:
+                tage[slot] = block.bim_ctrs[branch.offset] >= 2
             taken[slot] = preds[slot].taken if used[slot] else tage[slot]
             if actual is not None and taken[slot] != actual:
                 mispredict = (slot, branch, actual)
@@ -526,6 +581,8 @@ class PipelineDriver:
             tage_taken=block.tage,
             used=block.used,
             loop_taken=block.loop_taken,
+            enables=enables_of(self.rng, block.loop_en, block.tage_en) if self.vary_enables else EN_ALL,
+            bim_ctrs=block.bim_ctrs,
         )
 
     def replay(self, block, cycle, end):
@@ -616,9 +673,11 @@ class PipelineDriver:
             else:
                 branches, third = self.program.block(self.next_pc)
                 issued = Block(self.next_pc, branches, third, self.next_true, idx=self.next_idx)
+                issued.loop_en = not (self.loop_off_rate and rng.random() < self.loop_off_rate)
+                issued.tage_en = not (self.tage_off_rate and rng.random() < self.tage_off_rate)
                 self.next_idx = (self.next_idx + 1) % FTQ_DEPTH
                 self.ftq.append(issued)
-                inputs.s1 = Lookup(issued.start_pc, issued.slots(), third)
+                inputs.s1 = Lookup(issued.start_pc, issued.slots(), third, issued.loop_en)
 
         if not inputs.sweep and self.ftq:
             head = self.ftq[0]
@@ -632,7 +691,8 @@ class PipelineDriver:
             if ready and rng.random() < self.commit_rate:
                 if not head.true_path:
                     raise AssertionError("bench would commit a wrong-path block")
-                inputs.commit = head.commit
+                train = head.train and not (self.untrain_rate and rng.random() < self.untrain_rate)
+                inputs.commit = head.commit if train else replace(head.commit, train=False)
                 self.ftq.pop(0)
                 self.harness.cover["commits"] += 1
 

@@ -31,6 +31,7 @@ class Lookup:
     start_pc: int
     slots: tuple
     third: bool = False
+    enabled: bool = True
 
 
 @dataclass(frozen=True)
@@ -58,10 +59,20 @@ class CycleInputs:
     sweep: bool = False
 
 
+def tage_direction(update, position, offset):
+    """The slot's TAGE prediction, which is the bimodal direction for a block with TAGE disabled."""
+    if update.tage_enabled:
+        return bool(update.tage_taken[position])
+    return update.bim_ctrs[offset] >= 2
+
+
 def confirmed_slots(update):
     """Conditional slots of a commit that train: valid, at or below the end offset, and with
-    their cond_mask bit set. The outcome is taken when the taken CFI sits at the slot."""
+    their cond_mask bit set. The outcome is taken when the taken CFI sits at the slot. A commit
+    with training off, or of a block with the loop disabled, trains no slot."""
     slots = []
+    if not (update.train and update.loop_enabled):
+        return slots
     for position, slot in enumerate(update.btb_slots):
         if not (slot.valid and slot.kind == CFI_COND):
             continue
@@ -73,7 +84,7 @@ def confirmed_slots(update):
                 outcome=update.cfi_valid and update.cfi_offset == slot.offset,
                 used=bool(update.used[position]),
                 loop_taken=bool(update.loop_taken[position]),
-                tage_taken=bool(update.tage_taken[position]),
+                tage_taken=tage_direction(update, position, slot.offset),
             )
         )
     return slots
@@ -100,8 +111,8 @@ class LoopHarness:
         self.restore_next = None
         self.commit_prev = None
         self.u1_view_prev = None
-        self.expect_pred = [SlotPrediction(), SlotPrediction()]
-        self.expect_alloc = False
+        self.expect_pred = None
+        self.expect_alloc = 0
         self.cover_restore_now = False
 
     # Driving
@@ -138,7 +149,8 @@ class LoopHarness:
         self.idle_inputs()
         dut.sweep_busy_i.value = int(inputs.sweep)
         if inputs.s1 is not None:
-            dut.pred_loop_s1_valid_i.value = 1
+            # A block with the loop disabled keeps its PC and slots on the ports, with valid low
+            dut.pred_loop_s1_valid_i.value = int(inputs.s1.enabled)
             dut.pred_loop_s1_pc_i.value = inputs.s1.start_pc
             dut.btb_loop_s1_i.value = pack_btb_lookup(inputs.s1.slots, inputs.s1.third)
         if inputs.s2 is not None:
@@ -192,7 +204,7 @@ class LoopHarness:
             self.checkpoints[inputs.s3_idx] = self.s2_snapshot
         self.s2_snapshot = snapshot
 
-        if inputs.s1 is not None:
+        if inputs.s1 is not None and inputs.s1.enabled:
             slots = [(slot.valid, slot.offset, slot.kind) for slot in inputs.s1.slots]
             lookup = model.lookup(inputs.s1.start_pc, slots)
             self.expect_pred = lookup
@@ -202,7 +214,17 @@ class LoopHarness:
                     self.cover["s1_hit"] += 1
                     if pred.confident:
                         self.cover["s1_confident"] += 1
+        elif inputs.s1 is not None:
+            # The loop is disabled for the block: both slots miss
+            lookup = [SlotPrediction(), SlotPrediction()]
+            self.expect_pred = None
+            self.s1_prev = (lookup, [slot.offset for slot in inputs.s1.slots])
+            slots = [(slot.valid, slot.offset, slot.kind) for slot in inputs.s1.slots]
+            if any(pred.hit for pred in model.lookup(inputs.s1.start_pc, slots)):
+                self.cover["disabled_would_hit"] += 1
+            self.cover["disabled_lookups"] += 1
         else:
+            self.expect_pred = None
             self.s1_prev = None
 
         if inputs.restore is not None:
@@ -214,6 +236,12 @@ class LoopHarness:
         u1_view = None
         if inputs.commit is not None:
             u1_view = [model.find(slot.tag) for slot in confirmed_slots(inputs.commit)]
+            if not inputs.commit.train:
+                self.cover["untrained_commits"] += 1
+            elif not inputs.commit.loop_enabled:
+                self.cover["loop_disabled_commits"] += 1
+            elif not inputs.commit.tage_enabled:
+                self.cover["tage_disabled_commits"] += 1
 
         allocated = []
         if self.commit_prev is not None:
@@ -222,6 +250,8 @@ class LoopHarness:
             if hits_before != self.u1_view_prev:
                 self.cover["forward_changed_hit"] += 1
             allocated = model.train(train)
+            if allocated and not self.commit_prev.tage_enabled:
+                self.cover["tage_disabled_allocations"] += 1
             self.cover["trained_slots"] += len(train)
             self.cover["train_hits"] += sum(idx is not None for idx in hits_before)
             self.cover["allocations"] += len(allocated)
@@ -231,8 +261,8 @@ class LoopHarness:
                 self.cover["restore_meets_alloc"] += 1
         self.commit_prev = inputs.commit
         self.u1_view_prev = u1_view
-        # The event follows one cycle after u2, so it is seen right after this edge
-        self.expect_alloc = bool(allocated) and not inputs.sweep
+        # The count follows one cycle after u2, so it is seen right after this edge
+        self.expect_alloc = 0 if inputs.sweep else len(allocated)
 
         if inputs.sweep:
             model.sweep()
@@ -256,11 +286,15 @@ class LoopHarness:
 
     def check_outputs(self):
         actual = unpack_loop_s2(int(self.dut.loop_pred_s2_o.value))
-        if actual != list(self.expect_pred):
+        if self.expect_pred is None:
+            # No lookup: both slots miss, and the other fields do not matter
+            if any(pred.hit for pred in actual):
+                raise Mismatch(f"cycle {self.cycle_count}: loop_pred_s2_o {actual} without a lookup, expected a miss")
+        elif actual != list(self.expect_pred):
             raise Mismatch(f"cycle {self.cycle_count}: loop_pred_s2_o {actual}, expected {self.expect_pred}")
-        alloc = bool(int(self.dut.loop_alloc_o.value))
+        alloc = int(self.dut.loop_alloc_o.value)
         if alloc != self.expect_alloc:
-            raise Mismatch(f"cycle {self.cycle_count}: loop_alloc_o {int(alloc)}, expected {int(self.expect_alloc)}")
+            raise Mismatch(f"cycle {self.cycle_count}: loop_alloc_o {alloc}, expected {self.expect_alloc}")
         self.cover["output_checks"] += 1
 
     def check_state(self):

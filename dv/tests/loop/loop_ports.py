@@ -23,10 +23,19 @@ TAGE_ROW_BITS = 9 + 13
 TAGE_SLOT_BITS = 3 + 3 + 3 + 1 + 1 + 1
 TAGE_META_BITS = 6 * TAGE_ROW_BITS + SLOTS * TAGE_SLOT_BITS
 LOOP_META_BITS = 2 * SLOTS
-META_BITS = PC_WIDTH + SLOTS * BTB_SLOT_BITS + HALFWORDS * 2 + TAGE_META_BITS + LOOP_META_BITS
-UPDATE_BITS = 1 + FTQ_IDX_WIDTH + HALFWORDS + CFI_BITS + OFFSET_WIDTH + META_BITS
+EN_BITS = 4
+BIM_CTR_BITS = 2
+META_BITS = PC_WIDTH + EN_BITS + SLOTS * BTB_SLOT_BITS + HALFWORDS * BIM_CTR_BITS + TAGE_META_BITS + LOOP_META_BITS
+UPDATE_BITS = 2 + FTQ_IDX_WIDTH + HALFWORDS + CFI_BITS + OFFSET_WIDTH + META_BITS
 RESTORE_BITS = 1 + FTQ_IDX_WIDTH + OFFSET_WIDTH + KIND_WIDTH + 1 + 1 + 1 + PC_WIDTH
 LOOP_SLOT_BITS = 1 + 5 + 1 + 1
+
+# ctrl_en_t bits
+EN_UBTB = 1 << 0
+EN_TAGE = 1 << 1
+EN_LOOP = 1 << 2
+EN_RAS = 1 << 3
+EN_ALL = EN_UBTB | EN_TAGE | EN_LOOP | EN_RAS
 
 COUNT_BITS = 10
 ENTRY_FIELDS = [("valid", 1), ("tag", 16), ("direction", 1), ("trip", 10), ("committed", 10),
@@ -90,18 +99,33 @@ class Update:
     tage_taken: tuple
     used: tuple
     loop_taken: tuple
+    train: bool = True
+    enables: int = EN_ALL
+    bim_ctrs: tuple = (0,) * HALFWORDS
+
+    @property
+    def loop_enabled(self):
+        return bool(self.enables & EN_LOOP)
+
+    @property
+    def tage_enabled(self):
+        return bool(self.enables & EN_TAGE)
 
 
 def pack_update(update):
     cfi = pack_fields([(update.cfi_valid, 1), (update.cfi_offset, OFFSET_WIDTH),
                        (update.cfi_kind, KIND_WIDTH), (0, 1), (update.cfi_target, PC_WIDTH)])
     btb = pack_array([pack_btb_slot(slot) for slot in update.btb_slots], BTB_SLOT_BITS)
-    # Only the TAGE prediction (bit 0 of each slot's meta) reaches the loop predictor
-    tage = pack_array([int(taken) for taken in update.tage_taken], TAGE_SLOT_BITS)
+    # Only the TAGE prediction (bit 0 of each slot's meta) reaches the loop predictor. A block
+    # with TAGE disabled carries a zero TAGE meta.
+    tage = 0
+    if update.tage_enabled:
+        tage = pack_array([int(taken) for taken in update.tage_taken], TAGE_SLOT_BITS)
+    bim = pack_array(update.bim_ctrs, BIM_CTR_BITS)
     loop = pack_fields([(pack_array(update.used, 1), SLOTS), (pack_array(update.loop_taken, 1), SLOTS)])
-    meta = pack_fields([(update.start_pc, PC_WIDTH), (btb, SLOTS * BTB_SLOT_BITS), (0, HALFWORDS * 2),
-                        (tage, TAGE_META_BITS), (loop, LOOP_META_BITS)])
-    return pack_fields([(1, 1), (update.idx, FTQ_IDX_WIDTH), (update.cond_mask, HALFWORDS),
+    meta = pack_fields([(update.start_pc, PC_WIDTH), (update.enables, EN_BITS), (btb, SLOTS * BTB_SLOT_BITS),
+                        (bim, HALFWORDS * BIM_CTR_BITS), (tage, TAGE_META_BITS), (loop, LOOP_META_BITS)])
+    return pack_fields([(1, 1), (int(update.train), 1), (update.idx, FTQ_IDX_WIDTH), (update.cond_mask, HALFWORDS),
                         (cfi, CFI_BITS), (update.end_offset, OFFSET_WIDTH), (meta, META_BITS)])
 
 

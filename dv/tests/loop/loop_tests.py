@@ -199,9 +199,10 @@ async def test_table_flush(dut):
     driver = PipelineDriver(harness, rng, program, Oracle(rng.randrange(1 << 30)))
     for round_index in range(6):
         await run(harness, driver, 3000, f"flush round {round_index}")
-        driver.sweep_left = rng.randint(10, 40)
+        driver.flush(rng.randint(10, 40))
     await run(harness, driver, 3000, "after the last flush")
-    report(harness, {"sweep_cycles": 60, "commits": 1500, "s1_confident": 100, "restore": 50})
+    report(harness, {"sweep_cycles": 60, "commits": 1500, "s1_confident": 100, "restore": 50,
+                     "untrained_commits": 6})
 
 
 @cocotb.test()
@@ -220,3 +221,28 @@ async def test_reset_in_traffic(dut):
         driver.restart()
     await run(harness, driver, 2000, "after the last reset")
     report(harness, {"commits": 1500, "s1_confident": 50, "restore": 50})
+
+
+@cocotb.test()
+async def test_disabled_parts(dut):
+    """Blocks with the loop predictor disabled miss and train nothing, commits with training off
+    change nothing, and a block with TAGE disabled allocates on a wrong bimodal direction."""
+    harness, rng = await start(dut, 83)
+    program = Program(rng)
+    driver = PipelineDriver(harness, rng, program, Oracle(rng.randrange(1 << 30)), loop_off_rate=0.2,
+                            tage_off_rate=0.2, untrain_rate=0.1)
+    await run(harness, driver, 16000, "disabled parts on a program")
+    randoms = RandomDriver(harness, rng, loop_off_rate=0.2, tage_off_rate=0.3, untrain_rate=0.1)
+    await run(harness, randoms, 12000, "disabled parts at random")
+    report(harness, {
+        "commits": 1500,
+        "s1_confident": 200,
+        "restore": 100,
+        "disabled_lookups": 2000,
+        "disabled_would_hit": 200,
+        "untrained_commits": 300,
+        "loop_disabled_commits": 300,
+        "tage_disabled_commits": 300,
+        "tage_disabled_allocations": 30,
+        "allocations": 200,
+    })
