@@ -10,6 +10,7 @@ module dbp_ras
   output pc_t                          ras_pred_s1_target_o,
   // s2: the block's own operation from its final prediction
   input  logic                         pred_ras_s2_valid_i,
+  input  logic                         pred_ras_s2_en_i,
   input  ftq_idx_t                     pred_ras_s2_idx_i,
   input  ras_op_e                      pred_ras_s2_op_i,
   input  pc_t                          pred_ras_s2_push_pc_i,
@@ -24,7 +25,7 @@ module dbp_ras
   output pc_t                          ras_top_o,
   output logic     [RasCountWidth-1:0] ras_count_o,
   // events: a return predicted with an empty stack
-  output logic                         ras_underflow_o
+  output logic                         ras_pred_s2_underflow_o
 );
 
   typedef logic [RasCountWidth-1:0] ras_count_t;
@@ -133,6 +134,8 @@ module dbp_ras
   ras_pos_t [FtqDepth-1:0] slot_link_pop_push_q;
   logic [FtqDepth-1:0] slot_pop_push_q;
   ras_snap_t [FtqDepth-1:0] slot_snap_q;
+  logic [FtqDepth-1:0] slot_en_q;
+  logic [FtqDepth-1:0] slot_en_wr;
   logic [FtqDepth-1:0] slot_push_en;
   logic [FtqDepth-1:0] slot_link_push_en;
   ras_pos_t [FtqDepth-1:0] slot_link_push_d;
@@ -169,6 +172,7 @@ module dbp_ras
   logic restore_valid_q;
   ftq_idx_t restore_idx_q;
   ras_op_e restore_op_q;
+  ras_op_e restore_op;
   pc_t restore_pc_q;
   logic restore_rvc_q;
   ras_snap_t restore_snap;
@@ -180,6 +184,7 @@ module dbp_ras
   // Block in s2
   logic s2_write;
   logic s2_apply;
+  ras_op_e s2_block_op;
   ras_op_e s2_op;
   ras_pos_t s2_top;
   ras_pos_t s2_below_raw;
@@ -191,7 +196,8 @@ module dbp_ras
   pc_t s1_pop_target;
   pc_t top_addr;
 
-  // Register the commit's stack operation for u2
+  // Register the commit's stack operation for u2. The table flush does not
+  // gate it, and a block with the stack disabled carries no operation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       upd_valid_u2_q <= 1'b0;
@@ -208,7 +214,8 @@ module dbp_ras
       upd_rvc_u2_q <= 1'b0;
     end else if (ftq_ras_u1_i.valid) begin
       upd_idx_u2_q <= ftq_ras_u1_i.idx;
-      upd_op_u2_q <= ftq_ras_u1_i.taken_cfi.valid ? cfi_op(ftq_ras_u1_i.taken_cfi.kind) : RasNone;
+      upd_op_u2_q <= (ftq_ras_u1_i.taken_cfi.valid && ftq_ras_u1_i.meta.en.ras) ?
+          cfi_op(ftq_ras_u1_i.taken_cfi.kind) : RasNone;
       upd_pc_u2_q <= {
         ftq_ras_u1_i.meta.start_pc[PcWidth-1:OffsetWidth], ftq_ras_u1_i.taken_cfi.offset
       };
@@ -301,7 +308,8 @@ module dbp_ras
   // redirect off the write enables. The entry is freed, and rewritten before anything reads it.
   assign s2_write = pred_ras_s2_valid_i && !restore_valid_q;
   assign s2_apply = s2_write && !ftq_ras_restore_i.valid;
-  assign s2_op = s2_apply ? pred_ras_s2_op_i : RasNone;
+  assign s2_block_op = pred_ras_s2_en_i ? pred_ras_s2_op_i : RasNone;
+  assign s2_op = s2_apply ? s2_block_op : RasNone;
   assign s2_below_raw = spec_top_q.slot ? slot_link[spec_top_q.idx] : committed_below(
     ras_ptr_t'(spec_top_q.idx)
   );
@@ -309,10 +317,12 @@ module dbp_ras
   assign s2_below = settle(s2_below_raw, commit_push, upd_idx_u2_q, commit_landed);
   assign s2_popped = (spec_count_q == '0) ? s2_top : s2_below;
   assign s2_step = stack_step(s2_top, spec_count_q, s2_popped, s2_op, pred_ras_s2_idx_i);
-  assign s2_pop_first = pred_ras_s2_op_i == RasPopPush;
+  assign s2_pop_first = s2_block_op == RasPopPush;
 
-  // Step the redirected entry's actual operation from its snapshot
+  // Step the redirected entry's actual operation from its snapshot, or none
+  // when the entry had the stack disabled
   assign restore_snap = slot_snap_q[restore_idx_q];
+  assign restore_op = slot_en_q[restore_idx_q] ? restore_op_q : RasNone;
   assign restore_below = restore_snap.top.slot ? slot_link[restore_snap.top.idx] : committed_below(
     ras_ptr_t'(restore_snap.top.idx)
   );
@@ -321,7 +331,7 @@ module dbp_ras
     restore_below, commit_push, upd_idx_u2_q, commit_landed
   );
   assign restore_step = stack_step(
-    restore_top, restore_snap.count, restore_popped, restore_op_q, restore_idx_q
+    restore_top, restore_snap.count, restore_popped, restore_op, restore_idx_q
   );
 
   // Pick the new top, the redirect wins over the s2 block
@@ -335,7 +345,7 @@ module dbp_ras
   // when it is read. The s2 operation then only writes the flag, off the link fan-out.
   assign push_link = restore_valid_q ? restore_top : s2_top;
   assign pop_push_link = restore_valid_q ? restore_popped : s2_popped;
-  assign pop_push = restore_valid_q ? (restore_op_q == RasPopPush) : s2_pop_first;
+  assign pop_push = restore_valid_q ? (restore_op == RasPopPush) : s2_pop_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,6 +387,7 @@ module dbp_ras
     assign snap_settles = commit_push && slot_snap_q[entry].top.slot &&
                           (slot_snap_q[entry].top.idx == upd_idx_u2_q);
     assign slot_snap_en[entry] = snap_here || snap_settles;
+    assign slot_en_wr[entry] = snap_here;
 
     always_comb begin
       slot_snap_d[entry] = slot_snap_q[entry];
@@ -430,6 +441,19 @@ module dbp_ras
     end
   end
 
+  // Keep each block's enable beside its snapshot for the restore
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_en_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+        if (slot_en_wr[entry]) begin
+          slot_en_q[entry] <= pred_ras_s2_en_i;
+        end
+      end
+    end
+  end
+
   // Read the top for s1, forwarding the s2 block's operation
   assign s1_keep_target = spec_top_q.slot ? slot_addr_q[spec_top_q.idx] :
                                              commit_stack_q[ras_ptr_t'(spec_top_q.idx)];
@@ -441,7 +465,7 @@ module dbp_ras
     ras_pred_s1_valid_o  = spec_count_q != '0;
     ras_pred_s1_target_o = s1_keep_target;
     if (pred_ras_s2_valid_i) begin
-      case (pred_ras_s2_op_i)
+      case (s2_block_op)
         RasPush, RasPopPush: begin
           ras_pred_s1_valid_o  = 1'b1;
           ras_pred_s1_target_o = pred_ras_s2_push_pc_i;
@@ -456,8 +480,8 @@ module dbp_ras
   end
 
   // Flag a return predicted with an empty stack
-  assign ras_underflow_o = s2_apply && (spec_count_q == '0) &&
-                           ((pred_ras_s2_op_i == RasPop) || (pred_ras_s2_op_i == RasPopPush));
+  assign ras_pred_s2_underflow_o = s2_apply && (spec_count_q == '0) &&
+                                   ((s2_block_op == RasPop) || (s2_block_op == RasPopPush));
 
   // Read the settled top through this cycle's writes
   always_comb begin

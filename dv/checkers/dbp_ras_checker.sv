@@ -13,6 +13,7 @@ module dbp_ras_checker
   input logic                         ras_pred_s1_valid_o,
   input pc_t                          ras_pred_s1_target_o,
   input logic                         pred_ras_s2_valid_i,
+  input logic                         pred_ras_s2_en_i,
   input ftq_idx_t                     pred_ras_s2_idx_i,
   input ras_op_e                      pred_ras_s2_op_i,
   input pc_t                          pred_ras_s2_push_pc_i,
@@ -23,7 +24,7 @@ module dbp_ras_checker
   /* verilator lint_on UNUSEDSIGNAL */
   input pc_t                          ras_top_o,
   input logic     [RasCountWidth-1:0] ras_count_o,
-  input logic                         ras_underflow_o,
+  input logic                         ras_pred_s2_underflow_o,
 
   // Stack state
   input logic [     PosWidth-1:0]                spec_top_q,
@@ -31,6 +32,7 @@ module dbp_ras_checker
   input pc_t  [     FtqDepth-1:0]                slot_addr_q,
   input logic [     FtqDepth-1:0][ PosWidth-1:0] slot_link,
   input logic [     FtqDepth-1:0][SnapWidth-1:0] slot_snap_q,
+  input logic [     FtqDepth-1:0]                slot_en_q,
   input pc_t  [     RasDepth-1:0]                commit_stack_q,
   input logic [  RasPtrWidth-1:0]                commit_ptr_q,
   input logic [RasCountWidth-1:0]                commit_count_q
@@ -125,6 +127,8 @@ module dbp_ras_checker
   pc_t below_read;
   pos_t settled_pos;
   logic s2_pushes;
+  ras_op_e s2_block_op;
+  ras_op_e restore_op;
 
   // Registered expectations for the next cycle
   logic seen_q;
@@ -136,6 +140,7 @@ module dbp_ras_checker
   logic snap_written_q;
   ftq_idx_t snap_idx_q;
   snap_t snap_expect_q;
+  logic snap_en_q;
   logic commit_seen_q;
   ptr_t expect_ptr_q;
   count_t expect_commit_count_q;
@@ -165,7 +170,7 @@ module dbp_ras_checker
       restore_idx_q <= ftq_ras_restore_i.idx;
       restore_op_q <= ftq_ras_restore_i.voided ? RasNone : kind_op(ftq_ras_restore_i.kind);
       restore_addr_q <= after_call(ftq_ras_restore_i.pc, ftq_ras_restore_i.rvc);
-      upd_valid_u2_q <= ftq_ras_u1_i.valid;
+      upd_valid_u2_q <= ftq_ras_u1_i.valid && ftq_ras_u1_i.meta.en.ras;
       upd_idx_u2_q <= ftq_ras_u1_i.idx;
       upd_op_u2_q <= ftq_ras_u1_i.taken_cfi.valid ? kind_op(ftq_ras_u1_i.taken_cfi.kind) : RasNone;
       upd_addr_u2_q <= after_call(
@@ -209,11 +214,13 @@ module dbp_ras_checker
     top = pos_t'(spec_top_q);
     below_top = below(top, slot_link);
     restore_snap = snap_t'(slot_snap_q[restore_idx_q]);
+    restore_op = slot_en_q[restore_idx_q] ? restore_op_q : RasNone;
+    s2_block_op = pred_ras_s2_en_i ? pred_ras_s2_op_i : RasNone;
     restore_top = restore_snap.top;
     restore_below = below(restore_top, slot_link);
     top_read = address(top, slot_addr_q, commit_stack_q);
     below_read = address(below_top, slot_addr_q, commit_stack_q);
-    s2_pushes = pred_ras_s2_valid_i && pushes(pred_ras_s2_op_i);
+    s2_pushes = pred_ras_s2_valid_i && pushes(s2_block_op);
     s2_applied = pred_ras_s2_valid_i && !restore_valid_i && !restore_valid_q;
 
     expect_next.top = settled(top, converting, upd_idx_u2_q, landed);
@@ -228,22 +235,22 @@ module dbp_ras_checker
       expect_push_addr  = restore_addr_q;
       expect_next.top   = settled(restore_top, converting, upd_idx_u2_q, landed);
       expect_next.count = restore_snap.count;
-      if (pops(restore_op_q) && restore_snap.count != '0) begin
+      if (pops(restore_op) && restore_snap.count != '0) begin
         expect_next.top   = settled(restore_below, converting, upd_idx_u2_q, landed);
         expect_next.count = restore_snap.count - 1'b1;
       end
-      if (pushes(restore_op_q)) begin
+      if (pushes(restore_op)) begin
         expect_push = 1'b1;
         expect_link = expect_next.top;
         expect_next.top = slot_pos(restore_idx_q);
         expect_next.count = incremented(expect_next.count);
       end
     end else if (s2_applied) begin
-      if (pops(pred_ras_s2_op_i) && spec_count_q != '0) begin
+      if (pops(s2_block_op) && spec_count_q != '0) begin
         expect_next.top   = settled(below_top, converting, upd_idx_u2_q, landed);
         expect_next.count = spec_count_q - 1'b1;
       end
-      if (pushes(pred_ras_s2_op_i)) begin
+      if (pushes(s2_block_op)) begin
         expect_push = 1'b1;
         expect_link = expect_next.top;
         expect_next.top = slot_pos(pred_ras_s2_idx_i);
@@ -288,6 +295,7 @@ module dbp_ras_checker
       snap_written_q        <= 1'b0;
       snap_idx_q            <= '0;
       snap_expect_q         <= '0;
+      snap_en_q             <= 1'b0;
       commit_seen_q         <= 1'b0;
       expect_ptr_q          <= '0;
       expect_commit_count_q <= '0;
@@ -308,6 +316,7 @@ module dbp_ras_checker
       snap_idx_q            <= pred_ras_s2_idx_i;
       snap_expect_q.top     <= settled(top, converting, upd_idx_u2_q, landed);
       snap_expect_q.count   <= spec_count_q;
+      snap_en_q             <= pred_ras_s2_en_i;
       commit_seen_q         <= upd_valid_u2_q;
       expect_ptr_q          <= expect_ptr;
       expect_commit_count_q <= expect_commit_count;
@@ -364,7 +373,8 @@ module dbp_ras_checker
   else $error("slot %0d not written by its push", expect_push_idx_q);
 
   a_snapshot_written :
-  assert property (snap_written_q |-> snap_t'(slot_snap_q[snap_idx_q]) == snap_expect_q)
+  assert property (snap_written_q |-> snap_t'(slot_snap_q[snap_idx_q]) == snap_expect_q &&
+                                      slot_en_q[snap_idx_q] == snap_en_q)
   else $error("snapshot %0d not taken before the s2 update", snap_idx_q);
 
   // Committed stack follows the commits
@@ -403,30 +413,46 @@ module dbp_ras_checker
   else $error("s1 read misses the s2 push");
 
   a_s1_read_pop :
-  assert property (pred_ras_s2_valid_i && pred_ras_s2_op_i == RasPop |->
+  assert property (pred_ras_s2_valid_i && s2_block_op == RasPop |->
                    ras_pred_s1_valid_o == (spec_count_q > count_t'(1)) &&
                    (!ras_pred_s1_valid_o || ras_pred_s1_target_o == below_read))
   else $error("s1 read misses the s2 pop");
 
   a_underflow :
-  assert property (ras_underflow_o == (s2_applied && pops(pred_ras_s2_op_i) && spec_count_q == '0))
+  assert property (ras_pred_s2_underflow_o == (s2_applied && pops(s2_block_op) && spec_count_q == '0))
   else $error("underflow event wrong");
+
+  // A block with the stack disabled leaves the speculative stack alone
+  a_disabled_quiet :
+  assert property (s2_applied && !pred_ras_s2_en_i && !converting |=>
+                   pos_t'(spec_top_q) == $past(top) && spec_count_q == $past(spec_count_q))
+  else $error("stack changed by a block with the stack disabled");
 
   // Corners
   c_overflow :
-  cover property (s2_applied && pushes(pred_ras_s2_op_i) && spec_count_q == count_t'(RasDepth));
+  cover property (s2_applied && pushes(s2_block_op) && spec_count_q == count_t'(RasDepth));
 
   c_underflow :
-  cover property (ras_underflow_o);
+  cover property (ras_pred_s2_underflow_o);
+
+  c_disabled_return :
+  cover property (s2_applied && !pred_ras_s2_en_i && pops(pred_ras_s2_op_i));
+
+  c_restore_disabled :
+  cover property (restore_valid_q && !slot_en_q[restore_idx_q] && restore_op_q != RasNone);
+
+  c_commit_disabled :
+  cover property (ftq_ras_u1_i.valid && !ftq_ras_u1_i.meta.en.ras && ftq_ras_u1_i.taken_cfi.valid &&
+                  kind_op(ftq_ras_u1_i.taken_cfi.kind) != RasNone);
 
   c_restore_push :
-  cover property (restore_valid_q && restore_op_q == RasPush);
+  cover property (restore_valid_q && restore_op == RasPush);
 
   c_restore_pop :
-  cover property (restore_valid_q && restore_op_q == RasPop && restore_snap.count != '0);
+  cover property (restore_valid_q && restore_op == RasPop && restore_snap.count != '0);
 
   c_restore_pop_push :
-  cover property (restore_valid_q && restore_op_q == RasPopPush);
+  cover property (restore_valid_q && restore_op == RasPopPush);
 
   c_restore_meets_commit :
   cover property (restore_valid_q && converting);
@@ -457,6 +483,7 @@ bind dbp_ras dbp_ras_checker u_dbp_ras_checker (
   .ras_pred_s1_valid_o  (ras_pred_s1_valid_o),
   .ras_pred_s1_target_o (ras_pred_s1_target_o),
   .pred_ras_s2_valid_i  (pred_ras_s2_valid_i),
+  .pred_ras_s2_en_i     (pred_ras_s2_en_i),
   .pred_ras_s2_idx_i    (pred_ras_s2_idx_i),
   .pred_ras_s2_op_i     (pred_ras_s2_op_i),
   .pred_ras_s2_push_pc_i(pred_ras_s2_push_pc_i),
@@ -464,12 +491,13 @@ bind dbp_ras dbp_ras_checker u_dbp_ras_checker (
   .ftq_ras_u1_i         (ftq_ras_u1_i),
   .ras_top_o            (ras_top_o),
   .ras_count_o          (ras_count_o),
-  .ras_underflow_o      (ras_underflow_o),
+  .ras_pred_s2_underflow_o(ras_pred_s2_underflow_o),
   .spec_top_q           (spec_top_q),
   .spec_count_q         (spec_count_q),
   .slot_addr_q          (slot_addr_q),
   .slot_link            (slot_link),
   .slot_snap_q          (slot_snap_q),
+  .slot_en_q            (slot_en_q),
   .commit_stack_q       (commit_stack_q),
   .commit_ptr_q         (commit_ptr_q),
   .commit_count_q       (commit_count_q)

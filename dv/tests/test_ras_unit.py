@@ -25,6 +25,7 @@ TESTS = [
     "test_full_queue",
     "test_random_long",
     "test_reset_in_traffic",
+    "test_disabled_stack",
 ]
 
 

@@ -30,7 +30,11 @@ PLAIN_KINDS = [CFI_NONE, CFI_COND, CFI_JUMP, CFI_IJUMP]
 ALL_OPS = [OP_NONE, OP_PUSH, OP_POP, OP_POP_PUSH]
 
 # Commit fields ahead of the training meta in update_t, most significant first
-UPDATE_HEAD_BITS = 1 + 6 + 16 + (1 + 4 + 3 + 1 + 38) + 4
+UPDATE_HEAD_BITS = 1 + 1 + 6 + 16 + (1 + 4 + 3 + 1 + 38) + 4
+
+# ctrl_en_t, which follows the start PC in the meta
+EN_BITS = 4
+EN_RAS = 1 << 3
 
 
 class Mismatch(AssertionError):
@@ -86,6 +90,7 @@ class Entry:
     resolve_at: int | None = None
     redirected_at: int = -1
     s1_read: tuple | None = None
+    ras_en: bool = True
 
     @property
     def idx(self):
@@ -105,6 +110,8 @@ class Knobs:
     void_rate: float = 0.2
     squashed_s2_rate: float = 0.5
     commit_pause: tuple = (0.0, 0)
+    ras_off_rate: float = 0.0
+    untrain_rate: float = 0.0
 
 
 class RasBench:
@@ -154,6 +161,7 @@ class RasBench:
 
     def idle(self):
         self.dut.pred_ras_s2_valid_i.value = 0
+        self.dut.pred_ras_s2_en_i.value = 0
         self.dut.pred_ras_s2_idx_i.value = 0
         self.dut.pred_ras_s2_op_i.value = 0
         self.dut.pred_ras_s2_push_pc_i.value = 0
@@ -162,8 +170,9 @@ class RasBench:
 
     # Packing
 
-    def drive_s2(self, idx, op, push_pc):
+    def drive_s2(self, idx, op, push_pc, ras_en=True):
         self.dut.pred_ras_s2_valid_i.value = 1
+        self.dut.pred_ras_s2_en_i.value = int(ras_en)
         self.dut.pred_ras_s2_idx_i.value = idx
         self.dut.pred_ras_s2_op_i.value = op
         self.dut.pred_ras_s2_push_pc_i.value = push_pc
@@ -175,20 +184,29 @@ class RasBench:
             value = (value << width) | field
         self.dut.ftq_ras_restore_i.value = value
 
-    def drive_update(self, idx, block):
+    def drive_update(self, idx, block, ras_en=True):
         if block.op != OP_NONE or self.rng.random() < 0.6:
             kind = block.kind if block.op != OP_NONE else self.rng.choice([CFI_COND, CFI_JUMP, CFI_IJUMP])
             cfi = (1, block.offset, kind, block.rvc, self.rng.getrandbits(PC_BITS))
         else:
             cfi = (0, 0, 0, 0, 0)
+        # The table flush does not gate the committed stack, so the training flag is random
+        # where a knob asks for it and set otherwise
+        train = int(not (self.knobs.untrain_rate and self.rng.random() < self.knobs.untrain_rate))
         head = 1
-        fields = [(idx, 6), (self.rng.getrandbits(16), 16)]
+        fields = [(train, 1), (idx, 6), (self.rng.getrandbits(16), 16)]
         fields += list(zip(cfi, (1, 4, 3, 1, 38)))
         fields.append((self.rng.getrandbits(4), 4))
         for field, width in fields:
             head = (head << width) | field
         meta_bits = self.update_bits - UPDATE_HEAD_BITS
-        meta = (block.start_pc << (meta_bits - PC_BITS)) | self.rng.getrandbits(meta_bits - PC_BITS)
+        rest_bits = meta_bits - PC_BITS - EN_BITS
+        enables = EN_RAS if ras_en else 0
+        if self.knobs.ras_off_rate:
+            enables |= self.rng.getrandbits(EN_BITS - 1)
+        else:
+            enables |= EN_RAS - 1
+        meta = (block.start_pc << (meta_bits - PC_BITS)) | (enables << rest_bits) | self.rng.getrandbits(rest_bits)
         self.dut.ftq_ras_u1_i.value = (head << meta_bits) | meta
 
     # Queue and pipeline
@@ -204,6 +222,8 @@ class RasBench:
 
     def new_entry(self):
         entry = Entry(self.bpu_ptr, None, None, OP_NONE, 0)
+        rate = self.knobs.ras_off_rate
+        entry.ras_en = not (rate and self.rng.random() < rate)
         if not self.wrong_path:
             block = self.stream[self.true_pos]
             entry.true = block
@@ -315,9 +335,11 @@ class RasBench:
             if restoring:
                 self.cover["restore_meets_u2"] += 1
         if self.u1_pending is not None:
-            idx, block = self.u1_pending
-            self.drive_update(idx, block)
-            self.u2_pending = (block.op, block.push_addr)
+            idx, block, ras_en = self.u1_pending
+            self.drive_update(idx, block, ras_en)
+            self.u2_pending = (block.op if ras_en else OP_NONE, block.push_addr)
+            if not ras_en and block.op != OP_NONE:
+                self.cover["disabled_commit_op"] += 1
             self.u1_pending = None
 
         # Redirect, which squashes every block in flight
@@ -328,24 +350,31 @@ class RasBench:
             self.drive_restore(entry.idx, offset, kind, rvc, voided, pc)
             op = OP_NONE if voided else {CFI_CALL: OP_PUSH, CFI_RET: OP_POP, CFI_POP_PUSH: OP_POP_PUSH}.get(kind, OP_NONE)
             addr = after_call(pc, rvc)
-            self.pending_restore = (entry.idx, op, addr)
+            # An entry with the stack disabled restores its snapshot and applies no operation
+            applied = op if entry.ras_en else OP_NONE
+            self.pending_restore = (entry.idx, applied, addr)
             self.apply_redirect(entry, voided, op, addr)
-            self.cover[f"restore_op_{op}"] += 1
+            self.cover[f"restore_op_{applied}"] += 1
+            if not entry.ras_en and op != OP_NONE:
+                self.cover["disabled_restore_op"] += 1
             if s2 is not None and self.rng.random() < knobs.squashed_s2_rate:
-                self.drive_s2(s2.idx, self.rng.choice(ALL_OPS), self.rng.getrandbits(PC_BITS))
+                squashed_en = not (knobs.ras_off_rate and self.rng.random() < knobs.ras_off_rate)
+                self.drive_s2(s2.idx, self.rng.choice(ALL_OPS), self.rng.getrandbits(PC_BITS), squashed_en)
                 self.cover["redirect_meets_s2"] += 1
             if restoring:
                 self.cover["back_to_back_redirects"] += 1
             s1 = None
         else:
             if s2 is not None:
-                self.drive_s2(s2.idx, s2.op, s2.push_pc)
+                self.drive_s2(s2.idx, s2.op, s2.push_pc, s2.ras_en)
                 depth = len(self.model.spec)
-                underflow = self.model.predict(s2.idx, s2.op, s2.push_pc)
+                underflow = self.model.predict(s2.idx, s2.op if s2.ras_en else OP_NONE, s2.push_pc)
+                if not s2.ras_en and s2.op != OP_NONE:
+                    self.cover["disabled_s2_op"] += 1
                 s2.s2_cycle = self.cycle
                 if s2.diverged:
                     s2.resolve_at = self.cycle + self.rng.randint(*knobs.resolve_delay)
-                if pushes(s2.op) and depth == RAS_DEPTH:
+                if pushes(s2.op) and s2.ras_en and depth == RAS_DEPTH:
                     self.cover["push_full"] += 1
                 if underflow:
                     self.cover["pop_empty"] += 1
@@ -363,7 +392,7 @@ class RasBench:
         if candidate is not None and (redirect is None or redirect[0] is not candidate) and self.commit_allowed():
             self.entries.pop(0)
             self.commit_ptr += 1
-            self.u1_pending = (candidate.idx, candidate.true)
+            self.u1_pending = (candidate.idx, candidate.true, candidate.ras_en)
             self.cover["commit"] += 1
 
         self.s1 = s1
@@ -382,7 +411,7 @@ class RasBench:
         dut = self.dut
         seen_count = self.read(dut.ras_count_o)
         seen_top = self.read(dut.ras_top_o)
-        seen_underflow = self.read(dut.ras_underflow_o)
+        seen_underflow = self.read(dut.ras_pred_s2_underflow_o)
         count, top = self.model.top()
         if seen_count != count or seen_top != top:
             raise Mismatch(

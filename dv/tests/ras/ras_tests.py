@@ -174,3 +174,18 @@ async def test_reset_in_traffic(dut):
     await bench.run(200_000)
     require(bench, "reset", 3)
     require(bench, "pop_empty")
+
+
+@cocotb.test()
+async def test_disabled_stack(dut):
+    """Blocks with the stack disabled push and pop nothing in s2, restore
+    their snapshot with no operation, and leave the committed stack alone.
+    Commits with training off still update the committed stack."""
+    knobs = Knobs(diverge_rate=0.12, wrong_redirect_rate=0.05, replay_rate=0.01, ras_off_rate=0.25,
+                  untrain_rate=0.3, resolve_delay=(2, 20))
+    bench = await run_stream(dut, 10, random_ops(rng_for(10), 2000, weights=(3, 3, 3, 1)), knobs)
+    require(bench, "disabled_s2_op", 200)
+    require(bench, "disabled_restore_op", 10)
+    require(bench, "disabled_commit_op", 200)
+    require(bench, "pop_empty")
+    require(bench, "restore_meets_u2")
