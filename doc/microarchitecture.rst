@@ -20,8 +20,15 @@ Units
      - Contents
    * - Top level
      - ``dbp_top.sv``
-     - Reset synchronizer, initialization sweep, unit wiring, register
-       port, observation points
+     - Reset synchronizer, unit wiring, event collection for the counters,
+       observation points
+   * - Sweep
+     - ``dbp_sweep.sv``
+     - Row counter of the initialization sweep and of every table flush
+   * - Registers
+     - ``dbp_regs.sv``
+     - APB register port, enables, table flush pulse, status, error
+       capture and the event counters
    * - Prediction pipeline
      - ``dbp_pred.sv``
      - PC register, next-PC mux, stage valids and squash, final block
@@ -55,7 +62,7 @@ Units
    * - Fetch target queue
      - ``dbp_ftq.sv``
      - Pointers, fetch fields, redirect and commit checks, flush, training
-       meta memory and the front of the update pipeline
+       meta memory, trainable flags and the front of the update pipeline
    * - Memory wrapper
      - ``common/dbp_ram_1r1w.sv``
      - 1R1W with a bit mask, flops up to 4,096 bits, register file macros
@@ -92,6 +99,59 @@ In s3 the block's training meta is written into the queue's meta memory,
 its history snapshot and slot layout into the history checkpoint memory,
 its loop counts into the loop checkpoint memory, and the micro-BTB learns
 the final block.
+
+Enables and memory reads
+------------------------
+
+A block samples the four enables of ``CTRL`` in the cycle it fires s0 and
+carries them in its stage registers and its training meta. Each disabled
+part is removed at one point of the pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Prediction
+     - Training
+   * - Micro-BTB
+     - The s0 hit is ignored, so the guess is the fall-through
+     - The s3 write is dropped
+   * - TAGE
+     - The TAGE memories are not read in s0, and s2 takes the bimodal
+       direction registered from s1 and a zero TAGE meta
+     - The zero meta names T0 as provider, and the TAGE unit trains
+       nothing for the commit
+   * - Loop predictor
+     - The s1 lookup is not started, and s2 neither uses nor updates the
+       loop counts
+     - The loop unit trains nothing for the commit
+   * - Return stack
+     - The s1 top is ignored, and the s2 operation is none
+     - The committed stack is left alone for the commit
+
+The BTB and bimodal memories are read in every cycle in which s0 holds a
+block, the queue has room and no sweep runs, and the TAGE memories only
+when TAGE is also enabled. These read enables come from flops. The restart
+and the s2 override of the cycle would add the redirect check and the
+override compare to the memory enable pins, so they squash the block
+after its read instead, and the data of a squashed read is never used.
+
+Table flush
+-----------
+
+A write of ``CMD.FLUSH`` reaches the sweep and the queue as a one-cycle
+pulse from the register unit. The sweep ignores a pulse while it is busy,
+and otherwise walks every row again as after reset, with each table
+clearing its flop state under the busy flag. Only the sweep after reset
+holds the redirect and commit ports low, so backend traffic continues
+during a flush and a redirect waits in s0 for the sweep to end. The queue
+keeps one trainable flag per entry. s0 sets the flag of the entry it
+reserves, and the flush pulse clears every flag, the clear winning in the
+cycle of both. The flag, read when the commit is taken and masked by a
+pulse in u0 or u1, drives ``update_t.train``, so a commit whose u2 falls
+in or after the first sweep cycle trains nothing. The committed return
+stack ignores the flag and follows every commit of a block with the stack
+enabled.
 
 Redirect path
 -------------

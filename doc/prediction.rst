@@ -33,10 +33,20 @@ Prediction pipeline
        FTQ, and the micro-BTB learns the final block.
 
 s0 fires only while at least two FTQ entries are free, or one for the
-first block after a redirect, and never while the initialization sweep
-runs. Nothing after s0 stalls. The next-PC mux
+first block after a redirect, and never while a sweep runs, whether the
+initialization sweep or a table flush. Nothing after s0 stalls. The next-PC mux
 takes, in priority order, an accepted redirect, the s2 override, the
 micro-BTB hit, and the fall-through to the next chunk.
+
+A block takes the enables of ``CTRL`` in the cycle it fires s0 and carries
+them through s1, s2 and s3 into its training meta (``ftq_meta_t.en``), so
+a part disabled for a block is disabled for its whole life (see
+:doc:`interface`, Enables). The BTB and bimodal memories are read in every
+cycle in which s0 has a block, room in the queue and no sweep, and the
+TAGE memories only in those cycles when TAGE is enabled. A restart or an
+override in the same cycle squashes the block but not its reads. A block
+with TAGE disabled records a training meta whose TAGE part is all zero,
+so its provider is T0 for every slot.
 
 Block prediction
 ----------------
@@ -420,6 +430,11 @@ and speculative counts of 0, confidence 0 and age 7. When every entry is
 valid with a nonzero age, no entry is allocated and every age counts down
 by one.
 
+The TAGE prediction of a slot is the one in the block's training meta. For
+a block with TAGE disabled it is the slot's bimodal direction (the upper
+bit of the counter read at prediction), because the bimodal base stands in
+for TAGE in such a block.
+
 Return address stack
 --------------------
 
@@ -464,8 +479,8 @@ A return slot predicts the return address at the top of stack, read in
 s1, when the count is above 0, and the BTB target otherwise. A block in
 s1 sees the update of the block in s2 in the same cycle, and the committed
 stack and position changes of every commit whose u2 came before its s1
-cycle. A pop of a block in s2 with a count of 0 raises the
-``ras_underflow`` event in that cycle.
+cycle. A pop of a block in s2 with a count of 0 is an underflow, which
+the ``ras_underflow`` event reports when the block is written in s3.
 
 Each block's snapshot is the top and count before its own s2 update, kept
 per queue entry in flops. A redirect of entry *X* restores *X*'s snapshot
@@ -505,17 +520,18 @@ comes from the design. Every compared value comes from the model.
    * - ``u3_valid``, ``u3_idx``
      - A commit wrote the memories (three cycles after it was taken)
    * - ``sweep_busy``
-     - The initialization sweep runs
+     - A sweep runs, the initialization sweep or a table flush
    * - ``err``
      - A redirect or a commit was dropped, one report (valid and index)
        for each port
    * - ``s3_obs``
      - With ``s3_valid``: the folded histories the block used, the top of
-       the return stack it read in s1 (valid and address), and which slots
-       took the loop override
+       the return stack it read in s1 (valid and address, never valid for a
+       block with the return stack disabled), and which slots took the loop
+       override
    * - ``events``
-     - Table events: TAGE allocation, failed allocation and useful-counter
-       reset, loop allocation, return stack underflow
+     - Counted events of the cycle (type ``events_t``), the inputs of the
+       counters of :doc:`interface`
    * - ``ras_top``, ``ras_count``
      - Top of the speculative return stack and its count, after the
        updates of the cycle
@@ -529,9 +545,47 @@ stack take each block's final prediction in s2, and a redirect taken in
 cycle *t* restores them in *t* + 1. The s1 and s2 cycles of a block are two
 and one cycles before its s3 record.
 
-The table events pulse once per commit: ``tage_alloc``,
-``tage_alloc_fail`` and ``tage_useful_reset`` in u2, ``loop_alloc`` in u3.
-``ras_underflow`` pulses in s2.
+The fields of ``events`` that can fire for both slots of a block carry
+the number of slots (0, 1 or 2), and the others are single bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Cycle
+     - Meaning
+   * - ``block``
+     - s3
+     - Set with ``s3_valid``
+   * - ``guess_override``
+     - s2
+     - Set with ``s2_override``
+   * - ``redirect``
+     - Redirect taken
+     - One bit per ``cfi_kind_e`` value, set for the ``kind`` of a redirect
+       taken in the cycle, the start and dropped redirects included
+   * - ``commit``
+     - Commit taken
+     - A commit was taken, dropped commits included
+   * - ``btb_alloc``
+     - u2
+     - The commit allocated a BTB way
+   * - ``tage_alloc``, ``tage_alloc_fail``
+     - u2
+     - Slots of the commit that allocated, or found no candidate
+   * - ``tage_useful_reset``
+     - u2
+     - The commit reset every useful counter
+   * - ``loop_override``
+     - s3
+     - Slots of the block written in s3 that took the loop override
+   * - ``loop_alloc``
+     - u3
+     - Slots of the commit that allocated a loop entry
+   * - ``ras_underflow``
+     - s3
+     - The block written in s3 popped the return stack with a count of 0
+       in its s2 cycle
 
 ``s3_final`` holds the start PC, the block prediction (next PC, end
 offset, taken flag, history bits), and for each slot its valid flag,

@@ -16,3 +16,5 @@ dv/checkers/dbp_loop_train_checker.sv
 dv/checkers/dbp_loop_checker.sv
 dv/checkers/dbp_ras_checker.sv
 dv/checkers/dbp_ftq_checker.sv
+dv/checkers/dbp_regs_checker.sv
+dv/checkers/dbp_top_checker.sv

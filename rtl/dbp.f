@@ -16,4 +16,5 @@ rtl/dbp_loop_train.sv
 rtl/dbp_loop.sv
 rtl/dbp_ras.sv
 rtl/dbp_ftq.sv
+rtl/dbp_regs.sv
 rtl/dbp_top.sv
