@@ -1,6 +1,8 @@
 """Block-based decoupled front end at model level, with a choice of direction predictor."""
 
-from collections import Counter, deque
+import heapq
+import random
+from collections import Counter
 
 from model.bim import Bimodal, base_train_mask
 from model.btb import Btb
@@ -208,25 +210,43 @@ class FrontEnd:
     depth - 1 blocks, then the redirect restores the block's history snapshot and shifts
     its actual bits, as in the reference document on gshare and speculative global
     history (section on updating and repairing the history).
+
+    With wrong_path_time off, a redirect takes no time, so a block trains just before the
+    correct-path block depth places after it, as the top-level testbench measures the
+    design's training delay. Delays, a map from delay to weight, then draws each block's
+    delay in place of depth.
     """
 
-    def __init__(self, direction, depth=20, wrong_path=True):
-        if 2 * depth >= CHECKPOINT_KEYS:
-            raise ValueError(f"depth {depth} needs more than {CHECKPOINT_KEYS} checkpoint keys")
+    def __init__(self, direction, depth=20, wrong_path=True, wrong_path_time=True, delays=None, seed=1):
+        longest = max(delays) if delays else depth
+        if 2 * max(depth, longest) >= CHECKPOINT_KEYS:
+            raise ValueError(f"depth {max(depth, longest)} needs more than {CHECKPOINT_KEYS} checkpoint keys")
+        if delays and wrong_path_time:
+            raise ValueError("drawn delays need wrong_path_time off")
         self.direction = direction
         self.depth = depth
         self.wrong_path = wrong_path
+        self.wrong_path_time = wrong_path_time
+        self.delay_values = list(delays) if delays else None
+        self.delay_weights = list(delays.values()) if delays else None
+        self.rng = random.Random(seed)
         self.btb = Btb()
         self.history = GlobalHistory()
         self.path_history = GlobalHistory()
         self.time = 0
-        self.inflight = deque()
+        self.serial = 0
+        self.inflight = []
         self.stats = Counter()
+
+    def _delay(self):
+        if self.delay_values is None:
+            return self.depth
+        return self.rng.choices(self.delay_values, self.delay_weights)[0]
 
     def _retire_due(self):
         inflight = self.inflight
         while inflight and inflight[0][0] <= self.time:
-            _, start_pc, slots, meta, commit, end_offset = inflight.popleft()
+            _, _, start_pc, slots, meta, commit, end_offset = heapq.heappop(inflight)
             for write in self.btb.train(Meta(start_pc, slots), end_offset, commit):
                 self.btb.apply(write)
             self.direction.train(start_pc, slots, meta, commit, end_offset)
@@ -242,6 +262,8 @@ class FrontEnd:
     def _wrong_path(self, next_pc, bits):
         """Blocks predicted past a misprediction until it resolves; they never train."""
         self.history.shift(bits.count, bits.bits)
+        if not self.wrong_path_time:
+            return
         for _ in range(self.depth - 1):
             self._retire_due()
             self.time += 1
@@ -340,7 +362,10 @@ class FrontEnd:
             if self.history.bits != self.path_history.bits:
                 raise AssertionError(f"history differs from the correct path after block at {start_pc << 1:#x}")
 
-            self.inflight.append((predicted_at + self.depth, start_pc, lookup.slots, meta, commit, end_offset))
+            # Train blocks in the order they fall due, which is program order for a fixed depth
+            due = predicted_at + self._delay()
+            heapq.heappush(self.inflight, (due, self.serial, start_pc, lookup.slots, meta, commit, end_offset))
+            self.serial += 1
             position = index + 1
         return stats
 

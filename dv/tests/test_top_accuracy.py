@@ -1,15 +1,66 @@
-# Conditional-branch accuracy of the design on nested loops
+# Conditional-branch accuracy of the design
 
 import json
+import os
+from pathlib import Path
 
 import pytest
 
-from test_top import BUILD_DIR, TOPLEVEL, top_build  # noqa: F401
+from test_top import BUILD_DIR, ROOT, TOPLEVEL, top_build  # noqa: F401
+
+TRACE_DIR = ROOT / "dv" / "tests" / "cases" / "traces"
 
 # Program, cycles, seed
 CASES = [
     ("acc_nested_loops", 24000, 601),
 ]
+
+# Committed short traces, seed
+TRACE_CASES = [
+    ("tree", 611),
+]
+
+# Traces and LOOP_EN settings chosen by make accuracy-rtl, as NAME:LOOP with LOOP 0, 1 or empty for
+# CTRL as after reset
+RTL_TRACE_DIR = Path(os.environ.get("DBP_ACCURACY_TRACES", "."))
+RTL_FIGURES = os.environ.get("DBP_ACCURACY_FIGURES")
+RTL_CASES = [tuple(run.split(":")) for run in os.environ.get("DBP_ACCURACY_RUNS", "").split(",") if run]
+
+
+def rtl_case_id(case):
+    name, loop = case
+    return f"{name}-loop{loop or 'reset'}"
+
+
+def run_trace(runner, name, trace, seed, loop, figures_file):
+    run_dir = BUILD_DIR / "runs" / name
+    figures_file.unlink(missing_ok=True)
+    runner.test(
+        test_module="top_accuracy",
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase="short_trace",
+        seed=seed,
+        build_dir=BUILD_DIR,
+        test_dir=run_dir,
+        extra_env={
+            "TOP_TRACE": str(trace),
+            "TOP_SEED": str(seed),
+            "TOP_LOOP_EN": loop,
+            "TOP_FIGURES": str(figures_file),
+        },
+        timescale=("1ns", "1ps"),
+    )
+    if not figures_file.exists():
+        pytest.fail(f"the run left no figures in {figures_file}")
+    figures = json.loads(figures_file.read_text())
+    print(
+        f"{figures['trace']}: {figures['committed_instructions']} instructions and {figures['cond_branches']} "
+        f"conditional branches committed, {figures['direction_per_kilobranch']:.2f} direction mispredictions "
+        f"per 1000 conditional branches ({figures['conditional_per_kilobranch']:.2f} with BTB misses), "
+        f"training delay {figures['mean_training_delay']:.1f} blocks"
+    )
+    return figures
 
 
 @pytest.mark.parametrize("case", CASES, ids=[f"{case[0]}-{case[2]}" for case in CASES])
@@ -43,3 +94,25 @@ def test_top_accuracy(top_build, case):  # noqa: F811
         f"({figures['conditional_mpki']:.2f} with BTB misses), "
         f"{figures['mean_blocks_in_flight']:.1f} blocks in flight on average"
     )
+
+
+@pytest.mark.parametrize("case", TRACE_CASES, ids=[f"trace-{case[0]}-{case[1]}" for case in TRACE_CASES])
+def test_top_trace(top_build, case):  # noqa: F811
+    name, seed = case
+    trace = TRACE_DIR / f"{name}.trace.gz"
+    if not trace.exists():
+        pytest.fail(f"committed trace {trace} is missing")
+    run_trace(top_build, f"trace-{name}-{seed}", trace, seed, "", BUILD_DIR / "runs" / f"trace-{name}-{seed}.json")
+
+
+# Defined only for make accuracy-rtl, so that make test reports no empty case list as skipped
+if RTL_CASES:
+
+    @pytest.mark.parametrize("case", RTL_CASES, ids=[rtl_case_id(case) for case in RTL_CASES])
+    def test_top_rtl_trace(top_build, case):  # noqa: F811
+        name, loop = case
+        figures_dir = Path(RTL_FIGURES) if RTL_FIGURES else BUILD_DIR / "runs"
+        figures_dir.mkdir(parents=True, exist_ok=True)
+        trace = RTL_TRACE_DIR / f"{name}.trace.gz"
+        case_name = rtl_case_id(case)
+        run_trace(top_build, f"rtl-{case_name}", trace, 621, loop, figures_dir / f"{case_name}.json")

@@ -2,15 +2,24 @@
 
 import json
 import os
+import sys
 from collections import Counter
 from pathlib import Path
 
 import cocotb
 
 from model import CfiKind
-from top_backend import Knobs
+from model.control import CTRL_ADDR, CTRL_LOOP_EN, CTRL_RESET
+from top_backend import BenchError, Knobs
 from top_bench import Bench, CheckFailure
 from top_cases import Harness, load_program, required, settings
+from top_program import DynInst, Program
+
+ACCURACY_DIR = Path(__file__).resolve().parents[2] / "accuracy"
+if str(ACCURACY_DIR) not in sys.path:
+    sys.path.insert(0, str(ACCURACY_DIR))
+
+from traces import LOOKAHEAD, read_trace  # noqa: E402
 
 # Steady fetch and resolution, so that only the predictor sets the figures
 ACCURACY_KNOBS = Knobs(
@@ -24,18 +33,72 @@ ACCURACY_KNOBS = Knobs(
     back_to_back_rate=0.0,
 )
 
+# Cycles allowed per instruction of a trace before the run counts as hung
+CYCLES_PER_INSTRUCTION = 4
+
+COND = int(CfiKind.COND)
+
+
+class TracePath:
+    """The true path of a recorded stream, with the interface of TruePath."""
+
+    def __init__(self, stream):
+        self.stream = stream
+        self.base = 0
+        self.cache = {}
+
+    def __len__(self):
+        return len(self.stream)
+
+    def __getitem__(self, position):
+        if position < self.base:
+            raise IndexError(f"true-path position {position} was trimmed")
+        inst = self.cache.get(position)
+        if inst is not None:
+            return inst
+        stream = self.stream
+        if position >= len(stream):
+            raise BenchError(f"the backend walked past the end of trace {stream.name} ({len(stream)} instructions)")
+        taken = bool(stream.taken[position])
+        next_pc = stream.next_pc[position]
+        inst = DynInst(
+            stream.pc[position],
+            2 * stream.size[position],
+            CfiKind(stream.kind[position]),
+            taken,
+            next_pc if taken else 0,
+            next_pc,
+        )
+        self.cache[position] = inst
+        return inst
+
+    def trim(self, position):
+        if position > self.base:
+            for old in range(self.base, position):
+                self.cache.pop(old, None)
+            self.base = position
+
+    def conditionals(self, count):
+        """Conditional branches among the first count instructions."""
+        kinds = self.stream.kind
+        return sum(1 for position in range(min(count, len(kinds))) if kinds[position] == COND)
+
 
 class AccuracyBench(Bench):
     """The top-level bench, with every legal redirect classified against its entry's final prediction."""
 
-    def __init__(self, program, seed, knobs, log):
+    def __init__(self, program, seed, knobs, log, stream=None):
         super().__init__(program, seed, knobs, log)
-        self.misses = {"direction": 0, "btb": 0}
+        if stream is not None:
+            self.path = TracePath(stream)
+            self.backend.path = self.path
+        self.misses = {"direction": [], "btb": []}
         self.other_kinds = Counter()
-        self.loop_overrides_wrong = 0
         self.occupancy_sum = 0
         self.occupancy_cycles = 0
         self.ahead_at_redirect = []
+        self.pending_writes = {}
+        self.training_delay = []
 
     def step(self, cycle, sample, drive):
         planned = self.planned_redirect
@@ -44,11 +107,20 @@ class AccuracyBench(Bench):
             final = self.scoreboard.final(planned[0].idx)
         ahead = self.bpu_seq - planned[0].seq - 1 if planned is not None else 0
         redirects = self.stats["redirects"]
+        commits = self.stats["commits"]
+        committed_seq = self.commit_seq
         drive = super().step(cycle, sample, drive)
 
         # Classify the redirect that the design took in this cycle
         if self.stats["redirects"] != redirects:
-            self._classify(planned[1].redirect, final, ahead)
+            self._classify(planned[1], final, ahead)
+
+        # Count the blocks that fire s0 up to the u3 write of a commit, which predict without its training
+        if self.stats["commits"] != commits:
+            self.pending_writes[cycle + 3] = committed_seq
+        seq = self.pending_writes.pop(cycle, None)
+        if seq is not None:
+            self.training_delay.append(self.bpu_seq - seq)
 
         # Sample the blocks predicted and not yet committed
         if self.started:
@@ -56,7 +128,8 @@ class AccuracyBench(Bench):
             self.occupancy_cycles += 1
         return drive
 
-    def _classify(self, redirect, final, ahead):
+    def _classify(self, plan, final, ahead):
+        redirect = plan.redirect
         if redirect.replay:
             return
         if redirect.kind != CfiKind.COND:
@@ -72,17 +145,20 @@ class AccuracyBench(Bench):
                 # A right direction with a wrong target is a BTB miss
                 if final.slot_taken[slot] == bool(redirect.taken):
                     break
-                self.misses["direction"] += 1
+                self.misses["direction"].append(plan.position)
                 return
-        self.misses["btb"] += 1
+        self.misses["btb"].append(plan.position)
 
     def figures(self):
-        instructions = self.backend.committed_insts
-        direction = self.misses["direction"]
-        conditional = direction + self.misses["btb"]
+        """Figures over the committed instructions, which are a prefix of the true path."""
+        instructions = self.backend.commit_position
+        direction = sum(1 for position in self.misses["direction"] if position < instructions)
+        btb = sum(1 for position in self.misses["btb"] if position < instructions)
+        conditional = direction + btb
         cover = self.coverage()
         ahead = self.ahead_at_redirect
-        return {
+        delay = self.training_delay
+        figures = {
             "program": self.program.name,
             "seed": self.seed,
             "cycles": self.stats["cycles"],
@@ -90,7 +166,7 @@ class AccuracyBench(Bench):
             "committed_instructions": instructions,
             "redirects": self.stats["redirects"],
             "cond_direction_misses": direction,
-            "cond_btb_misses": self.misses["btb"],
+            "cond_btb_misses": btb,
             "other_redirects": dict(sorted(self.other_kinds.items())),
             "direction_mpki": 1000.0 * direction / instructions if instructions else 0.0,
             "conditional_mpki": 1000.0 * conditional / instructions if instructions else 0.0,
@@ -99,7 +175,23 @@ class AccuracyBench(Bench):
             "loop_override_wrong": cover["loop_model_override_wrong"],
             "mean_blocks_in_flight": self.occupancy_sum / self.occupancy_cycles if self.occupancy_cycles else 0.0,
             "mean_blocks_ahead_at_redirect": sum(ahead) / len(ahead) if ahead else 0.0,
+            "mean_training_delay": sum(delay) / len(delay) if delay else 0.0,
+            "training_delays": {str(blocks): count for blocks, count in sorted(Counter(delay).items())},
         }
+        if isinstance(self.path, TracePath):
+            branches = self.path.conditionals(instructions)
+            figures["cond_branches"] = branches
+            figures["direction_per_kilobranch"] = 1000.0 * direction / branches if branches else 0.0
+            figures["conditional_per_kilobranch"] = 1000.0 * conditional / branches if branches else 0.0
+        return figures
+
+
+def write_figures(dut, figures):
+    for name, value in figures.items():
+        dut._log.info("%s: %s", name, f"{value:.2f}" if isinstance(value, float) else value)
+    Path(os.environ.get("TOP_FIGURES", "figures.json")).write_text(json.dumps(figures, indent=2) + "\n")
+    if figures["committed_instructions"] == 0:
+        raise CheckFailure("no instruction committed")
 
 
 @cocotb.test()
@@ -120,11 +212,67 @@ async def accuracy(dut):
     await harness.run(config["cycles"])
     await harness.drain()
     harness.finish(required("loop_override"))
+    write_figures(dut, bench.figures())
 
-    # Report the figures and keep them beside the run
+
+async def write_ctrl(harness, value):
+    """Writes CTRL during the sweep after reset and reads it back, before the start redirect."""
+    bench = harness.bench
+    agent = getattr(bench, "apb", None)
+    if agent is None:
+        raise CheckFailure("the bench has no APB agent, so CTRL cannot be written")
+    write = agent.write(CTRL_ADDR, value)
+    read = agent.read(CTRL_ADDR)
+    while not read.done:
+        if bench.started:
+            raise CheckFailure(f"CTRL write of {value:#x} had not completed at the start redirect")
+        await harness.run(1)
+    if write.slverr or read.slverr or read.rdata != value:
+        raise CheckFailure(f"CTRL write of {value:#x}: {write}; read back: {read}")
+    harness.log.info("CTRL set to %#x in cycle %d, before the start", value, write.access_cycle)
+
+
+@cocotb.test()
+async def short_trace(dut):
+    """Conditional mispredictions per 1000 conditional branches over a recorded trace."""
+    trace = Path(os.environ["TOP_TRACE"])
+    seed = int(os.environ.get("TOP_SEED", "1"))
+    loop = os.environ.get("TOP_LOOP_EN", "")
+    stream = read_trace(trace)
+    program = Program(stream.name, {}, {}, stream.pc[0])
+    bench = AccuracyBench(program, seed, ACCURACY_KNOBS, dut._log, stream)
+    target = len(stream) - LOOKAHEAD
+    if target <= 0:
+        raise CheckFailure(f"trace {trace.name} is shorter than the {LOOKAHEAD} instructions of lookahead")
+    dut._log.info(
+        "accuracy of trace %s: %d instructions, %d to commit, seed %d, loop predictor %s",
+        stream.name,
+        len(stream),
+        target,
+        seed,
+        {"": "as after reset", "0": "off", "1": "on"}[loop],
+    )
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    if loop:
+        value = CTRL_RESET if loop == "1" else CTRL_RESET & ~CTRL_LOOP_EN
+        await write_ctrl(harness, value)
+
+    # Run until the trace is committed up to the lookahead
+    limit = harness.cycle + CYCLES_PER_INSTRUCTION * target + 1000
+    while bench.backend.commit_position < target:
+        if harness.cycle >= limit:
+            raise CheckFailure(
+                f"cycle {harness.cycle}: only {bench.backend.commit_position} of {target} instructions committed"
+            )
+        await harness.run(1)
+    await harness.drain()
+    harness.finish()
+
+    # Check that a disabled loop predictor never provided a direction
     figures = bench.figures()
-    for name, value in figures.items():
-        dut._log.info("%s: %s", name, f"{value:.2f}" if isinstance(value, float) else value)
-    Path(os.environ.get("TOP_FIGURES", "figures.json")).write_text(json.dumps(figures, indent=2) + "\n")
-    if figures["committed_instructions"] == 0:
-        raise CheckFailure("no instruction committed")
+    figures["trace"] = trace.name
+    figures["loop_enable"] = loop
+    if loop == "0" and figures["loop_overrides"]:
+        raise CheckFailure(f"{figures['loop_overrides']} slots took the loop prediction with LOOP_EN clear")
+    write_figures(dut, figures)

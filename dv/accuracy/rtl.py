@@ -1,0 +1,309 @@
+#!/usr/bin/env python3
+"""Conditional-branch accuracy of the design over short traces, against a gshare under the same delay."""
+
+import argparse
+import json
+import multiprocessing
+import os
+import pickle
+import subprocess
+import sys
+import time
+from pathlib import Path
+from types import SimpleNamespace
+
+HERE = Path(__file__).resolve().parent
+DV_DIR = HERE.parent
+ROOT = DV_DIR.parent
+for path in (HERE, DV_DIR):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+from frontend import FrontEnd, Gshare, LoopTagePath, TagePath  # noqa: E402
+from programs import GCC, QEMU, TraceError  # noqa: E402
+from run import LOOP_WORKLOADS, build_streams, change, reduction  # noqa: E402
+from traces import LOOKAHEAD, read_trace, stream_prefix, write_trace  # noqa: E402
+
+BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+TEST_FILE = DV_DIR / "tests" / "test_top_accuracy.py"
+MODELS = {"gshare": Gshare, "TAGE": TagePath, "TAGE+loop": LoopTagePath}
+DEFAULT_INSTRUCTIONS = 50000
+
+
+def log(message):
+    print(message, flush=True)
+
+
+def file_name(workload):
+    return workload.replace("synthetic:", "")
+
+
+# Short traces
+
+def tool_versions():
+    """First version line of the compiler and of the emulator, which shape the program traces."""
+    versions = []
+    for tool in (GCC, QEMU):
+        try:
+            result = subprocess.run([tool, "--version"], capture_output=True, text=True)
+        except FileNotFoundError:
+            raise TraceError(f"{tool} is not installed") from None
+        versions.append(result.stdout.splitlines()[0] if result.stdout else tool)
+    return versions
+
+
+def make_traces(args, trace_dir, comments):
+    cache_dir = args.build_dir / "streams"
+    cache_dir.mkdir(parents=True, exist_ok=True)
+    length = args.instructions + LOOKAHEAD
+    options = SimpleNamespace(only=args.only, synthetic_length=length, seed=1)
+    names = []
+    for stream_path in build_streams(options, cache_dir):
+        stream = pickle.loads(stream_path.read_bytes())
+        if args.programs_only and stream.name.startswith("synthetic:"):
+            continue
+        if len(stream) < length:
+            raise TraceError(f"{stream.name} runs only {len(stream)} instructions, fewer than {length}")
+        path = trace_dir / f"{file_name(stream.name)}.trace.gz"
+        if stream.name.startswith("synthetic:"):
+            source = f"walked from dv/tests/cases/{file_name(stream.name)}.s with seed {options.seed}"
+            notes = [comments[0], source]
+        else:
+            notes = comments
+        write_trace(stream_prefix(stream, length), path, notes)
+        log(f"  {path.name}: {length} instructions, {path.stat().st_size} bytes")
+        names.append(stream.name)
+    return names
+
+
+# Design runs
+
+def run_design(args, trace_dir, figures_dir, runs):
+    env = dict(os.environ)
+    env["DBP_ACCURACY_TRACES"] = str(trace_dir)
+    env["DBP_ACCURACY_RUNS"] = ",".join(f"{file_name(name)}:{loop}" for name, loop in runs)
+    env["DBP_ACCURACY_FIGURES"] = str(figures_dir)
+    command = [sys.executable, "-m", "pytest", "-v", "-p", "no:cacheprovider", str(TEST_FILE), "-k", "rtl_trace"]
+    if args.jobs > 1:
+        command += ["-n", str(args.jobs)]
+    log(f"running {len(runs)} design runs on {args.jobs} workers: {' '.join(command[1:])}")
+    return subprocess.run(command, cwd=ROOT, env=env).returncode
+
+
+# Model runs
+
+def run_model(job):
+    trace, model, delays, count = job
+    stream = stream_prefix(read_trace(trace), count)
+    front_end = FrontEnd(MODELS[model](), wrong_path=False, wrong_path_time=False, delays=delays)
+    stats = front_end.run(stream)
+    return trace, model, stats["cond_branches"], stats["cond_miss_direction"]
+
+
+def per_kilo(misses, branches):
+    return 1000.0 * misses / branches if branches else 0.0
+
+
+def report_gshare(rows, tage_label, model_label):
+    header = (
+        f"{'workload':28} {'instr':>8} {'branches':>8} {'delay':>6} "
+        f"{tage_label:>10} {'gshare':>8} {'reduction':>9}   {model_label:>11}"
+    )
+    log("")
+    log("Conditional direction mispredictions per 1000 conditional branches over short traces")
+    log(f"{tage_label} is the design. Gshare and {model_label} run on the model with the design's training delays,")
+    log("whose mean in blocks is the delay column.")
+    log(header)
+    log("-" * len(header))
+
+    def line(label, group, delay=""):
+        instructions = sum(row["instructions"] for row in group)
+        branches = sum(row["branches"] for row in group)
+        design = per_kilo(sum(row["design"] for row in group), branches)
+        gshare = per_kilo(sum(row["gshare"] for row in group), sum(row["gshare_branches"] for row in group))
+        model = per_kilo(sum(row["model"] for row in group), sum(row["model_branches"] for row in group))
+        log(
+            f"{label:28} {instructions:8d} {branches:8d} {delay:>6} "
+            f"{design:10.2f} {gshare:8.2f} {reduction(design, gshare):>9}   {model:11.2f}"
+        )
+        return design, gshare, model
+
+    for row in rows:
+        line(row["name"], [row], f"{row['delay']:.1f}")
+    log("-" * len(header))
+    programs = [row for row in rows if not row["name"].startswith("synthetic:")]
+    synthetic = [row for row in rows if row["name"].startswith("synthetic:")]
+    if programs:
+        line("RISC-V programs", programs)
+    if synthetic:
+        line("synthetic streams", synthetic)
+    return line("all workloads", rows)
+
+
+def report_loop(rows):
+    header = (
+        f"{'workload':28} {'instr':>8} {'branches':>8} {'LOOP_EN=1':>10} {'LOOP_EN=0':>10} {'change':>8} "
+        f"{'overrides':>9} {'saves':>6} {'wrong':>6}"
+    )
+    log("")
+    log("Loop predictor on the design: conditional direction mispredictions per 1000 conditional branches")
+    log(header)
+    log("-" * len(header))
+    totals = {"on": 0, "off": 0, "on_branches": 0, "off_branches": 0}
+    for row in rows:
+        on, off = row["on"], row["off"]
+        rate_on = per_kilo(on["cond_direction_misses"], on["cond_branches"])
+        rate_off = per_kilo(off["cond_direction_misses"], off["cond_branches"])
+        log(
+            f"{row['name']:28} {on['committed_instructions']:8d} {on['cond_branches']:8d} "
+            f"{rate_on:10.2f} {rate_off:10.2f} {change(rate_on, rate_off):>8} "
+            f"{on['loop_overrides']:9d} {on['loop_beats_tage']:6d} {on['loop_override_wrong']:6d}"
+        )
+        totals["on"] += on["cond_direction_misses"]
+        totals["off"] += off["cond_direction_misses"]
+        totals["on_branches"] += on["cond_branches"]
+        totals["off_branches"] += off["cond_branches"]
+    log("-" * len(header))
+    rate_on = per_kilo(totals["on"], totals["on_branches"])
+    rate_off = per_kilo(totals["off"], totals["off_branches"])
+    log(f"{'nested-loop workloads':28} {'':8} {totals['on_branches']:8d} {rate_on:10.2f} {rate_off:10.2f} "
+        f"{change(rate_on, rate_off):>8}")
+    return rate_on, rate_off
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description=__doc__.splitlines()[0],
+        epilog="Exits with 1 when a design run fails its checks and 2 when a trace cannot be made.",
+    )
+    parser.add_argument(
+        "--instructions", type=int, default=DEFAULT_INSTRUCTIONS, help="instructions committed per trace"
+    )
+    parser.add_argument("--only", nargs="*", help="workload names to run")
+    parser.add_argument("--jobs", type=int, default=2, help="design runs in parallel")
+    parser.add_argument("--build-dir", type=Path, default=BUILD_ROOT / "accuracy-rtl")
+    parser.add_argument(
+        "--reset-enables",
+        action="store_true",
+        help="run each trace once with CTRL as after reset (loop predictor on) and write no register",
+    )
+    parser.add_argument(
+        "--write-traces",
+        type=Path,
+        metavar="DIR",
+        help="only write the short traces of the RISC-V programs into DIR",
+    )
+    args = parser.parse_args()
+    started = time.time()
+
+    # Write the short traces
+    args.programs_only = args.write_traces is not None
+    trace_dir = (args.write_traces or args.build_dir / "traces").resolve()
+    command = "python3 dv/accuracy/rtl.py"
+    if args.instructions != DEFAULT_INSTRUCTIONS:
+        command += f" --instructions {args.instructions}"
+    if args.write_traces:
+        command += f" --write-traces {args.write_traces}"
+    log(f"writing short traces of {args.instructions} + {LOOKAHEAD} instructions into {trace_dir}")
+    try:
+        comments = [f"made by {command}", *tool_versions()]
+        workloads = make_traces(args, trace_dir, comments)
+    except TraceError as error:
+        log(f"accuracy-rtl: {error}")
+        return 2
+    if not workloads:
+        log("accuracy-rtl: no workload selected")
+        return 2
+    if args.write_traces:
+        return 0
+
+    # Run the TAGE path on every trace and the loop predictor on the nested-loop workloads
+    if args.reset_enables:
+        runs = [(name, "") for name in workloads]
+    else:
+        runs = [(name, "0") for name in workloads]
+        runs += [(name, "1") for name in workloads if name in LOOP_WORKLOADS]
+    figures_dir = (args.build_dir / "figures").resolve()
+    figures_dir.mkdir(parents=True, exist_ok=True)
+    for old in figures_dir.glob("*.json"):
+        old.unlink()
+    status = run_design(args, trace_dir, figures_dir, runs)
+    figures = {}
+    for name, loop in runs:
+        path = figures_dir / f"{file_name(name)}-loop{loop or 'reset'}.json"
+        if path.exists():
+            figures[(name, loop)] = json.loads(path.read_text())
+    missing = [f"{name} (LOOP_EN {loop or 'as after reset'})" for name, loop in runs if (name, loop) not in figures]
+    if missing:
+        log(f"design runs without figures: {', '.join(missing)}")
+
+    # Run gshare and the model's path at each trace's training delays
+    tage_loop = "" if args.reset_enables else "0"
+    model = "TAGE+loop" if args.reset_enables else "TAGE"
+    jobs = []
+    for name in workloads:
+        run = figures.get((name, tage_loop))
+        if run is None:
+            continue
+        trace = str(trace_dir / f"{file_name(name)}.trace.gz")
+        delays = {int(blocks): count for blocks, count in run["training_delays"].items()}
+        for predictor in ("gshare", model):
+            jobs.append((trace, predictor, delays, run["committed_instructions"]))
+    log(f"running {len(jobs)} model runs over the same committed instructions")
+    results = {}
+    with multiprocessing.Pool(max(1, min(args.jobs, len(jobs)))) as pool:
+        for trace, predictor, branches, misses in pool.imap_unordered(run_model, jobs):
+            results[(trace, predictor)] = (branches, misses)
+            log(f"  {Path(trace).name:28} {predictor:9} {branches} branches, {misses} direction mispredictions")
+
+    rows = []
+    for name in workloads:
+        run = figures.get((name, tage_loop))
+        if run is None:
+            continue
+        trace = str(trace_dir / f"{file_name(name)}.trace.gz")
+        gshare = results[(trace, "gshare")]
+        reference = results[(trace, model)]
+        rows.append(
+            {
+                "name": name,
+                "instructions": run["committed_instructions"],
+                "branches": run["cond_branches"],
+                "delay": run["mean_training_delay"],
+                "design": run["cond_direction_misses"],
+                "gshare_branches": gshare[0],
+                "gshare": gshare[1],
+                "model_branches": reference[0],
+                "model": reference[1],
+            }
+        )
+    if rows:
+        label = "TAGE+loop" if args.reset_enables else "TAGE"
+        design, gshare, model_rate = report_gshare(rows, f"RTL {label}", f"model {label}")
+        log("")
+        log(
+            f"{label} path on the RTL vs gshare: {design:.2f} against {gshare:.2f} conditional direction "
+            f"mispredictions per 1000 conditional branches ({reduction(design, gshare)} fewer) over short traces, "
+            f"{reduction(model_rate, gshare)} fewer for the model's {label} path in the same harness"
+        )
+    loop_rows = [
+        {"name": name, "on": figures[(name, "1")], "off": figures[(name, "0")]}
+        for name in workloads
+        if (name, "1") in figures and (name, "0") in figures
+    ]
+    if loop_rows:
+        rate_on, rate_off = report_loop(loop_rows)
+        log("")
+        log(
+            f"loop predictor on the RTL: {rate_off:.2f} to {rate_on:.2f} conditional direction mispredictions "
+            f"per 1000 conditional branches over the nested-loop workloads ({change(rate_on, rate_off)})"
+        )
+    elif args.reset_enables:
+        log("")
+        log("loop predictor on the RTL: not measured, because --reset-enables writes no CTRL")
+    log(f"accuracy-rtl took {time.time() - started:.0f} s")
+    return 0 if status == 0 and not missing else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
