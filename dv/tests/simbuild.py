@@ -2,10 +2,29 @@
 
 import fcntl
 import hashlib
+import os
 import subprocess
+from pathlib import Path
 
 import cocotb
 from cocotb_tools.runner import get_runner
+
+PACKAGE_CONFIG = Path(__file__).resolve().parents[1] / "coverage" / "package.vlt"
+
+
+def coverage_enabled():
+    return os.environ.get("DBP_COVERAGE") == "1"
+
+
+def coverage_args():
+    """Line and branch points only, so toggle and expression counts stay out of the figures."""
+    return ["--coverage-line", str(PACKAGE_CONFIG)] if coverage_enabled() else []
+
+
+def build_root(root):
+    """Builds with coverage go to their own folder, so they never replace the plain ones."""
+    default = root / "build" / "cov" if coverage_enabled() else root / "build"
+    return Path(os.environ.get("DBP_BUILD_ROOT", default))
 
 
 def build_once(build_dir, sources, toplevel, build_args, timescale=("1ns", "1ps")):
@@ -14,6 +33,7 @@ def build_once(build_dir, sources, toplevel, build_args, timescale=("1ns", "1ps"
     The first worker to take the lock builds, the others wait and reuse it.
     """
     build_dir.mkdir(parents=True, exist_ok=True)
+    build_args = list(build_args) + coverage_args()
     runner = get_runner("verilator")
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout
     digest = hashlib.sha256(" ".join(list(build_args) + [toplevel, version, cocotb.__version__]).encode())
