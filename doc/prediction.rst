@@ -563,10 +563,10 @@ the number of slots (0, 1 or 2), and the others are single bits.
    * - ``redirect``
      - Redirect taken
      - One bit per ``cfi_kind_e`` value, set for the ``kind`` of a redirect
-       taken in the cycle, the start and dropped redirects included
+       taken and not dropped in the cycle, the start included
    * - ``commit``
      - Commit taken
-     - A commit was taken, dropped commits included
+     - A commit was taken and not dropped
    * - ``btb_alloc``
      - u2
      - The commit allocated a BTB way

@@ -21,6 +21,7 @@ module dbp_top_checker
     input logic       redirect_fire_i,
     input cfi_kind_e  redirect_kind_i,
     input logic       commit_fire_i,
+    input err_event_t err_i,
     input logic       s3_valid_i,
     input logic       s2_override_i,
     // The BTB allocation and useful-counter reset events have their rules in
@@ -95,8 +96,11 @@ module dbp_top_checker
   assert property (!sweep_busy_i ##1 sweep_busy_i |-> $past(reg_sweep_flush_i))
   else $error("sweep started without a flush");
 
+  // The disable reads the reset as it is after the edge, so an attempt in the
+  // cycle that releases reset would start from a row held in reset
   a_sweep_step :
-  assert property (sweep_busy_i |=> sweep_row_i == $past(sweep_row_i) + sweep_row_t'(1))
+  assert property (sweep_busy_i && !$past(in_reset)
+                   |=> sweep_row_i == $past(sweep_row_i) + sweep_row_t'(1))
   else $error("sweep skipped or held a row");
 
   a_sweep_end :
@@ -118,12 +122,13 @@ module dbp_top_checker
 
   a_evt_redirect :
   assert property (events_i.redirect
-                   == (redirect_fire_i ? NumCfiKinds'(1) << redirect_kind_i : NumCfiKinds'(0)))
-  else $error("redirect events differ from the redirect taken");
+                   == ((redirect_fire_i && !err_i.redirect.valid) ?
+                       NumCfiKinds'(1) << redirect_kind_i : NumCfiKinds'(0)))
+  else $error("redirect events differ from the redirect applied");
 
   a_evt_commit :
-  assert property (events_i.commit == commit_fire_i)
-  else $error("commit event differs from the commit taken");
+  assert property (events_i.commit == (commit_fire_i && !err_i.commit.valid))
+  else $error("commit event differs from the commit applied");
 
   a_evt_counts :
   assert property (events_i.tage_alloc <= slot_count_t'(NumSlots)
@@ -169,6 +174,7 @@ bind dbp_top dbp_top_checker u_top_checker (
     .redirect_fire_i  (exu_bpu_redirect_valid_i & bpu_exu_redirect_ready_o),
     .redirect_kind_i  (exu_bpu_redirect_i.kind),
     .commit_fire_i    (rob_bpu_commit_valid_i & bpu_rob_commit_ready_o),
+    .err_i            (trace.err),
     .s3_valid_i       (trace.s3_valid),
     .s2_override_i    (trace.s2_override),
     .events_i         (events)

@@ -2,6 +2,20 @@
 
 from .bim import Bimodal, BimWrite
 from .btb import Btb, BtbLookup, BtbWrite, plru_touch, plru_victim
+from .control import (
+    ALL_ENABLED,
+    CMD_ADDR,
+    CMD_CLEAR,
+    CMD_FLUSH,
+    COUNTER_NAMES,
+    CTRL_ADDR,
+    CTRL_ENABLES,
+    CTRL_FREEZE,
+    CTRL_RESET,
+    EVENT_NAMES,
+    PARTS,
+    Enables,
+)
 from .defs import (
     CHUNK_HALFWORDS,
     FTQ_DEPTH,

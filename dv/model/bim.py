@@ -31,8 +31,11 @@ class Bimodal:
         self.reset()
 
     def reset(self):
-        self.rows = [[BIM_CTR_INIT] * CHUNK_HALFWORDS for _ in range(BIM_ROWS)]
+        self.sweep()
         self.events = Counter()
+
+    def sweep(self):
+        self.rows = [[BIM_CTR_INIT] * CHUNK_HALFWORDS for _ in range(BIM_ROWS)]
 
     def read(self, start_pc):
         return tuple(self.rows[bim_row(start_pc)])

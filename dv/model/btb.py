@@ -65,12 +65,17 @@ class Btb:
         self.reset()
 
     def reset(self):
+        self.sweep()
+        self.events = Counter()
+
+    def sweep(self):
+        """Initialization sweep or table flush: ways, valid bits, pseudo-LRU and buffer."""
         self.memory = [[BtbEntry() for _ in range(BTB_WAYS)] for _ in range(BTB_SETS)]
         self.valid = [[False] * BTB_WAYS for _ in range(BTB_SETS)]
         self.plru = [0] * BTB_SETS
         self.alloc_buffer = [None] * BTB_ALLOC_BUF_DEPTH
         self.packed_buffer = []
-        self.events = Counter()
+        self.allocated = False
 
     # Prediction
 
@@ -104,6 +109,7 @@ class Btb:
         tag = btb_tag(meta.start_pc)
         taken_cfi = commit.taken_cfi
         writes = []
+        self.allocated = False
 
         # Invalidate unconfirmed slots
         for slot in meta.slots:
@@ -171,6 +177,7 @@ class Btb:
                 self.events["alloc_victim"] += 1
             self._drop_records(set_idx, way)
             self._push(AllocRecord(set_idx, tag, taken_cfi.offset, way))
+            self.allocated = True
             self.valid[set_idx][way] = True
             writes.append(BtbWrite(set_idx, way, new_entry))
 

@@ -3,6 +3,8 @@
 from dataclasses import dataclass
 from enum import IntEnum
 
+from .control import ALL_ENABLED, Enables
+
 PC_WIDTH = 38
 PC_MASK = (1 << PC_WIDTH) - 1
 OFFSET_WIDTH = 4
@@ -156,6 +158,7 @@ class Meta:
     tage: object = None
     loop: object = None
     history: int = 0
+    enables: Enables = ALL_ENABLED
 
 
 # Port payloads

@@ -173,16 +173,17 @@ class LoopPredictor:
 
     # Prediction
 
-    def lookup(self, start_pc, slots):
+    def lookup(self, start_pc, slots, enabled=True):
         """Stage s1. Search the entries for every valid CfiCond slot of the block.
 
         slots are the block's BTB slots (defs.Slot). Returns a LoopLookup whose
         directions() gives the final conditional directions from the TAGE ones
-        and whose meta() is the block's training meta.
+        and whose meta() is the block's training meta. A disabled predictor
+        misses for every slot.
         """
         result = []
         for slot in slots:
-            if not slot.valid or slot.kind != CfiKind.COND:
+            if not enabled or not slot.valid or slot.kind != CfiKind.COND:
                 result.append(LoopSlot(offset=slot.offset if slot.valid else 0))
                 continue
             idx = self.find(loop_tag(slot_pc(start_pc, slot.offset)))
@@ -265,9 +266,9 @@ class LoopPredictor:
         slots are the entry's BTB slots (Meta.slots), outcomes the per-slot
         direction of each confirmed conditional slot or None (tage.slot_outcomes),
         meta the entry's LoopMeta and tage_taken the per-slot TAGE prediction.
-        Returns {"alloc": bool, "alloc_fail": bool} for the table events.
+        Returns {"alloc": count, "alloc_fail": count} for the table events.
         """
-        events = {"alloc": False, "alloc_fail": False}
+        events = {"alloc": 0, "alloc_fail": 0}
         for position, slot in enumerate(slots):
             outcome = outcomes[position]
             if outcome is None:
@@ -323,7 +324,7 @@ class LoopPredictor:
             for entry in self.entries:
                 entry.age -= 1
             self.events["alloc_fail"] += 1
-            events["alloc_fail"] = True
+            events["alloc_fail"] += 1
             return
         self.entries[victim] = LoopEntry(
             valid=True,
@@ -336,4 +337,4 @@ class LoopPredictor:
         )
         self.spec_counts[victim] = 0
         self.events["alloc"] += 1
-        events["alloc"] = True
+        events["alloc"] += 1

@@ -1,9 +1,11 @@
 # Block prediction, speculative state and training at commit
 
+from collections import Counter
 from dataclasses import dataclass, field
 
 from .bim import Bimodal, BimWrite, base_train_mask
 from .btb import Btb, BtbWrite
+from .control import ALL_ENABLED, COUNTER_MASK, COUNTER_NAMES
 from .defs import (
     FTQ_IDX_MASK,
     LAST_OFFSET,
@@ -22,9 +24,7 @@ from .defs import (
 from .history import GlobalHistory, block_bits, redirect_bits
 from .loop import LoopPredictor
 from .ras import Ras, RasOp, actual_op
-from .tage import Tage, TageWrite, slot_outcomes
-
-EVENT_NAMES = ("tage_alloc", "tage_alloc_fail", "tage_useful_reset", "loop_alloc", "ras_underflow")
+from .tage import BASE, Tage, TageWrite, slot_outcomes
 
 
 @dataclass(frozen=True)
@@ -56,6 +56,8 @@ class Lookup:
     tage_rows: tuple
     speculated: bool = False
     ras_op: RasOp = RasOp.NONE
+    underflow: bool = False
+    masked: frozenset = frozenset()
 
 
 @dataclass
@@ -83,6 +85,7 @@ class CommitResult:
     events: dict = field(default_factory=dict)
     outcomes: tuple = (None, None)
     meta: Meta | None = None
+    trained: bool = True
 
 
 class ModelError(Exception):
@@ -99,6 +102,7 @@ class Predictor:
         self.ras = Ras()
         self.queue = []
         self.unspeculated = {}
+        self.counts = Counter()
 
     def reset(self):
         self.btb.reset()
@@ -109,10 +113,22 @@ class Predictor:
         self.ras.reset()
         self.queue = []
         self.unspeculated = {}
+        self.counts = Counter()
+
+    def flush(self):
+        """Table flush: every table swept, the LFSR, history and return stack kept."""
+        self.btb.sweep()
+        self.bim.sweep()
+        self.tage.sweep()
+        self.loop.sweep()
+
+    def counters(self):
+        """Counts of the events the model has seen, by counter name."""
+        return {name: self.counts[name] & COUNTER_MASK for name in COUNTER_NAMES}
 
     # Stages s0 and s1: every read of one block and its final prediction
 
-    def lookup(self, start_pc):
+    def lookup(self, start_pc, enables=ALL_ENABLED):
         lookup = self.btb.lookup(start_pc)
         counters = self.bim.read(start_pc)
         folds = self.history.folds()
@@ -121,10 +137,11 @@ class Predictor:
 
         # Directions: loop override, else TAGE over the bimodal base
         bim_taken = tuple(slot.valid and counters[slot.offset] >= 2 for slot in slots)
-        tage = self.tage.resolve(tage_read, bim_taken, self.tage.alt_ctr)
-        loop = self.loop.lookup(start_pc, slots)
+        tage = self.tage.resolve(tage_read, bim_taken, self.tage.alt_ctr, enables.tage)
+        loop = self.loop.lookup(start_pc, slots, enables.loop)
         cond_taken = loop.directions(tage.taken)
         ras = self.ras.read()
+        ras_used = ras.valid and enables.ras
 
         taken = []
         targets = []
@@ -135,7 +152,7 @@ class Predictor:
                 taken.append(bool(cond_taken[position]))
             else:
                 taken.append(True)
-            if slot.kind in (CfiKind.RET, CfiKind.POP_PUSH) and ras.valid:
+            if slot.kind in (CfiKind.RET, CfiKind.POP_PUSH) and ras_used:
                 targets.append(ras.address)
             else:
                 targets.append(slot.target)
@@ -169,9 +186,27 @@ class Predictor:
             tage=tage.meta,
             loop=loop.meta(),
             history=self.history.snapshot(),
+            enables=enables,
         )
-        observed = Observed(folds.pack(), ras.valid, ras.address, loop.used)
-        return Lookup(final, meta, observed, loop, tage.meta.rows)
+        observed = Observed(folds.pack(), ras_used, ras.address if ras_used else 0, loop.used)
+        masked = self._masked(start_pc, enables, slots, tage_read, bim_taken, ras)
+        return Lookup(final, meta, observed, loop, tage.meta.rows, masked=masked)
+
+    def _masked(self, start_pc, enables, slots, tage_read, bim_taken, ras):
+        """What each disabled part would have given the block, for coverage."""
+        masked = set()
+        conds = [slot.valid and slot.kind == CfiKind.COND for slot in slots]
+        if not enables.tage:
+            full = self.tage.resolve(tage_read, bim_taken, self.tage.alt_ctr)
+            if any(cond and info.provider != BASE for cond, info in zip(conds, full.meta.slots)):
+                masked.add("tage_provider")
+        if not enables.loop:
+            if any(slot.confident for slot in self.loop.lookup(start_pc, slots).slots):
+                masked.add("loop_override")
+        if not enables.ras and ras.valid:
+            if any(slot.valid and slot.kind in (CfiKind.RET, CfiKind.POP_PUSH) for slot in slots):
+                masked.add("ras_top")
+        return frozenset(masked)
 
     def predict(self, start_pc):
         """Final prediction and training meta from the current state, changing nothing.
@@ -187,16 +222,20 @@ class Predictor:
     # Stage s2: speculative state takes the final prediction
 
     def speculate(self, idx, lookup):
-        """Returns True when the block pops an empty return stack (an underflow)."""
+        """Returns True when the block pops an empty return stack (an underflow),
+        which counts when the block is written."""
         if lookup.speculated:
             raise ModelError(f"block of entry {idx} speculated twice")
         final = lookup.final
         empty = self.ras.count == 0
         self.history.shift(final.pred.hist_count, final.pred.hist_bits)
         self.loop.update(idx, lookup.loop, final.slot_taken)
-        lookup.ras_op = self.ras.update(idx, final.start_pc, lookup.meta.slots, final.slot_taken)
+        lookup.ras_op = self.ras.update(
+            idx, final.start_pc, lookup.meta.slots, final.slot_taken, lookup.meta.enables.ras
+        )
         lookup.speculated = True
-        return empty and lookup.ras_op in (RasOp.POP, RasOp.POP_PUSH)
+        lookup.underflow = empty and lookup.ras_op in (RasOp.POP, RasOp.POP_PUSH)
+        return lookup.underflow
 
     # Stage s3: the entry is written
 
@@ -216,9 +255,28 @@ class Predictor:
                 raise ModelError(f"entry {idx} written with a prediction that predict() did not give")
             self.speculate(idx, lookup)
         self.queue.append(Entry(idx, final, meta, final.pred.end_offset))
+        self.counts["BLOCKS"] += 1
+        self.counts["RAS_UNDERFLOWS"] += int(lookup.underflow)
+        self.counts["LOOP_OVERRIDES"] += sum(int(bool(used)) for used in meta.loop.used)
 
-    def start(self):
+    def start(self, redirect=None):
+        """The start redirect: it restores nothing and counts by its kind field."""
         self.queue = []
+        if redirect is not None:
+            self.counts[f"REDIRECTS{int(redirect.kind)}"] += 1
+
+    # Dropped transfers count as errors only. The caller decides that they
+    # are dropped, because the queue here lags the ports by the update pipeline.
+
+    def drop_redirect(self, redirect):
+        self.counts["REDIRECT_ERRORS"] += 1
+
+    def drop_commit(self, commit):
+        self.counts["COMMIT_ERRORS"] += 1
+
+    def note_override(self):
+        """An s2 override, which only the design's timing decides."""
+        self.counts["OVERRIDES"] += 1
 
     # Redirect: history at once, loop counts and return stack from the next cycle
 
@@ -236,6 +294,7 @@ class Predictor:
             entry.end_offset = effect.end_offset
             del self.queue[position + 1:]
 
+        self.counts[f"REDIRECTS{int(redirect.kind)}"] += 1
         final = entry.final
         layout = [
             (final.slot_valid[slot], final.slot_offset[slot], final.slot_kind[slot] == CfiKind.COND)
@@ -248,7 +307,7 @@ class Predictor:
         outcomes = self.loop.actual_outcomes(
             redirect.idx, redirect.offset, redirect.kind, redirect.taken, effect.voids
         )
-        op, address = actual_op(redirect, final.start_pc)
+        op, address = actual_op(redirect, final.start_pc) if entry.meta.enables.ras else (RasOp.NONE, 0)
         return effect, Restore(redirect.idx, outcomes, op, address, effect.voids)
 
     def restore(self, restore):
@@ -260,28 +319,41 @@ class Predictor:
     def commit(self, commit):
         return self.commit_entry(commit).writes
 
-    def commit_entry(self, commit):
+    def commit_entry(self, commit, train=True):
+        """Without train (an entry predicted before a table flush whose u2
+        comes after the sweep started) only the committed return stack moves."""
         if not self.queue or self.queue[0].idx != (commit.idx & FTQ_IDX_MASK):
             raise ModelError(f"commit of entry {commit.idx}, which is not the oldest")
         entry = self.queue.pop(0)
         meta = entry.meta
-        writes = self.btb.train(meta, entry.end_offset, commit)
+        enables = meta.enables
+        self.counts["COMMITS"] += 1
         outcomes = slot_outcomes(meta.slots, entry.end_offset, commit.cond_mask, commit.taken_cfi)
-        providers = [slot.provider for slot in meta.tage.slots]
-        base_mask = base_train_mask(commit.cond_mask, meta.slots, outcomes, providers)
-        writes += self.bim.train(meta, commit, base_mask)
-        tage_writes, tage_events = self.tage.train(meta.tage, outcomes)
-        writes += tage_writes
-        tage_taken = tuple(slot.tage_taken for slot in meta.tage.slots)
-        loop_events = self.loop.train(meta.start_pc, meta.slots, outcomes, meta.loop, tage_taken)
-        self.ras.commit(entry.idx, meta.start_pc, commit.taken_cfi)
-        events = {
-            "tage_alloc": tage_events["alloc"],
-            "tage_alloc_fail": tage_events["alloc_fail"],
-            "tage_useful_reset": tage_events["useful_reset"],
-            "loop_alloc": loop_events["alloc"],
-        }
-        return CommitResult(writes, events, outcomes, meta)
+        events = {"btb_alloc": 0, "tage_alloc": 0, "tage_alloc_fail": 0, "tage_useful_reset": 0, "loop_alloc": 0}
+        writes = []
+        if train:
+            writes += self.btb.train(meta, entry.end_offset, commit)
+            events["btb_alloc"] = int(self.btb.allocated)
+            providers = [slot.provider for slot in meta.tage.slots]
+            base_mask = base_train_mask(commit.cond_mask, meta.slots, outcomes, providers)
+            writes += self.bim.train(meta, commit, base_mask)
+            if enables.tage:
+                tage_writes, tage_events = self.tage.train(meta.tage, outcomes)
+                writes += tage_writes
+                events["tage_alloc"] = tage_events["alloc"]
+                events["tage_alloc_fail"] = tage_events["alloc_fail"]
+                events["tage_useful_reset"] = tage_events["useful_reset"]
+            if enables.loop:
+                tage_taken = tuple(slot.tage_taken for slot in meta.tage.slots)
+                loop_events = self.loop.train(meta.start_pc, meta.slots, outcomes, meta.loop, tage_taken)
+                events["loop_alloc"] = loop_events["alloc"]
+        self.ras.commit(entry.idx, meta.start_pc, commit.taken_cfi, enables.ras)
+        self.counts["BTB_ALLOCS"] += events["btb_alloc"]
+        self.counts["TAGE_ALLOCS"] += events["tage_alloc"]
+        self.counts["TAGE_ALLOC_FAILS"] += events["tage_alloc_fail"]
+        self.counts["USEFUL_RESETS"] += events["tage_useful_reset"]
+        self.counts["LOOP_ALLOCS"] += events["loop_alloc"]
+        return CommitResult(writes, events, outcomes, meta, train)
 
     def apply(self, write):
         if isinstance(write, BtbWrite):

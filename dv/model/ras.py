@@ -239,17 +239,18 @@ class Ras:
             top = RasTop(Position.queue(idx), min(top.count + 1, RAS_DEPTH))
         self.top = top
 
-    def update(self, idx, start_pc, slots, slot_taken):
+    def update(self, idx, start_pc, slots, slot_taken, enabled=True):
         """Stage s2 of the block that took queue entry idx.
 
         Takes the block's snapshot (the top before the update) and keeps it
         under idx, then applies the operation of the block's first taken slot:
         slots are the block's BTB slots (defs.Slot), slot_taken its final
-        per-slot directions. Returns the op applied.
+        per-slot directions. A block with the stack disabled applies nothing.
+        Returns the op applied.
         """
         if idx in self.live:
             raise RasError(f"entry {idx} updated while live")
-        op, address = block_op(start_pc, slots, slot_taken)
+        op, address = block_op(start_pc, slots, slot_taken) if enabled else (RasOp.NONE, 0)
         self.live.append(idx)
         self.checkpoints[idx] = self.top
         self.slots.pop(idx, None)
@@ -286,17 +287,17 @@ class Ras:
 
     # Commit in u2
 
-    def commit(self, idx, start_pc, taken_cfi):
+    def commit(self, idx, start_pc, taken_cfi, enabled=True):
         """Update stage u2 of the commit of entry idx, the oldest live entry.
 
-        Applies the committed op to the committed stack, then turns every
-        queue-index position naming idx (the top, slot links, snapshots) into
-        the committed position of the new pointer, where a push landed.
-        Returns the op.
+        Applies the committed op to the committed stack, unless the entry had
+        the stack disabled, then turns every queue-index position naming idx
+        (the top, slot links, snapshots) into the committed position of the
+        new pointer, where a push landed. Returns the op.
         """
         if not self.live or self.live[0] != idx:
             raise RasError(f"commit of entry {idx}, which is not the oldest live entry")
-        op, address = commit_op(taken_cfi, start_pc)
+        op, address = commit_op(taken_cfi, start_pc) if enabled else (RasOp.NONE, 0)
 
         # Committed stack
         if pops(op):

@@ -189,13 +189,17 @@ class Tage:
 
     def reset(self):
         """State after reset and the initialization sweep."""
+        self.sweep()
+        self.lfsr = LFSR_SEED
+        self.events = Counter()
+
+    def sweep(self):
+        """Initialization sweep or table flush, which leaves the LFSR alone."""
         self.tags = [[[TAG_INIT] * NUM_SLOTS for _ in range(TAGE_ROWS)] for _ in range(TAGE_TABLES)]
         self.ctrs = [[[CTR_INIT] * NUM_SLOTS for _ in range(TAGE_ROWS)] for _ in range(TAGE_TABLES)]
         self.useful = [[[0] * NUM_SLOTS for _ in range(TAGE_ROWS)] for _ in range(TAGE_TABLES)]
         self.alt_ctr = ALT_CTR_INIT
         self.fail_ctr = 0
-        self.lfsr = LFSR_SEED
-        self.events = Counter()
 
     # Prediction
 
@@ -213,12 +217,22 @@ class Tage:
             entries.append(((tags[0], ctrs[0]), (tags[1], ctrs[1])))
         return TageRead(tuple(rows), tuple(entries))
 
-    def resolve(self, read, bim_taken, alt_ctr):
-        """Tag compare, provider and alternate, and the alternate-use switch."""
+    def resolve(self, read, bim_taken, alt_ctr, enabled=True):
+        """Tag compare, provider and alternate, and the alternate-use switch.
+
+        With the tagged tables disabled every slot takes the bimodal direction
+        and records the base as provider and alternate.
+        """
         taken = []
         slots = []
         rows = read.rows
         entries = read.entries
+        if not enabled:
+            for slot in range(NUM_SLOTS):
+                base_taken = bool(bim_taken[slot])
+                taken.append(base_taken)
+                slots.append(TageSlotMeta(BASE, BASE, 0, base_taken, base_taken, base_taken))
+            return TagePred(tuple(taken), TageMeta(rows, tuple(slots)))
         for slot in range(NUM_SLOTS):
             provider = BASE
             alt = BASE
@@ -251,7 +265,7 @@ class Tage:
 
     def train(self, meta, outcomes):
         writes = {}
-        events = {"alloc": False, "alloc_fail": False, "useful_reset": False}
+        events = {"alloc": 0, "alloc_fail": 0, "useful_reset": 0}
         for slot in range(NUM_SLOTS):
             outcome = outcomes[slot]
             if outcome is None:
@@ -311,19 +325,19 @@ class Tage:
                 self.events["alloc_past_useful"] += 1
             if chosen != candidates[0]:
                 self.events["alloc_second"] += 1
-            events["alloc"] = True
+            events["alloc"] += 1
         else:
             for table in longer:
                 row = meta.rows[table][0]
                 self.useful[table][row][slot] = max(self.useful[table][row][slot] - 1, 0)
             self.fail_ctr += 1
             self.events["alloc_fail"] += 1
-            events["alloc_fail"] = True
+            events["alloc_fail"] += 1
             if self.fail_ctr >= FAIL_CTR_LIMIT:
                 self.useful = [[[0] * NUM_SLOTS for _ in range(TAGE_ROWS)] for _ in range(TAGE_TABLES)]
                 self.fail_ctr = 0
                 self.events["useful_reset"] += 1
-                events["useful_reset"] = True
+                events["useful_reset"] += 1
         self.lfsr = lfsr_step(self.lfsr)
 
     def apply(self, write):

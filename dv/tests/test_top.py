@@ -11,9 +11,10 @@ import cocotb
 import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import get_runner
+from simbuild import build_root, coverage_args
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+BUILD_ROOT = build_root(ROOT)
 TOP_DIR = Path(__file__).resolve().parent / "top"
 BUILD_DIR = BUILD_ROOT / "vtop"
 SIM_LIST = ROOT / "dv" / "sim.f"
@@ -42,7 +43,7 @@ BUILD_ARGS = [
     "20000",
     "-CFLAGS",
     "-O1",
-]
+] + coverage_args()
 
 for path in (TOP_DIR, ROOT / "dv"):
     if str(path) not in sys.path:
@@ -96,6 +97,14 @@ CASES = [
     ("targets", "tight_loop", 4000, 401, [], []),
     ("targets", "random:26", 10000, 402, [], []),
     ("register_port", "tight_loop", 0, 501, [], []),
+    ("enables", "random:31", 16000, 601, [], []),
+    ("enables", "random:32", 16000, 602, [], []),
+    ("enables", "random:33", 16000, 603, [], []),
+    ("enables", "loop_noisy", 12000, 604, [], ["loop_override_masked"]),
+    ("enables", "return_stack", 12000, 605, [], ["ras_top_masked"]),
+    ("table_flush", "random:34", 9000, 701, [], []),
+    ("table_flush", "random:35", 9000, 702, [], []),
+    ("table_flush", "nested_loops", 9000, 703, [], []),
 ]
 
 

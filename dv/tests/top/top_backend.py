@@ -110,6 +110,7 @@ class Backend:
         self.tail_position = 0
         self.commit_position = 0
         self.commit_hold_until = -1
+        self.redirect_hold_until = -1
         self.cover = Counter()
         self.committed_blocks = 0
         self.committed_insts = 0
@@ -341,6 +342,8 @@ class Backend:
     # Choose the redirect and commit for the next cycle
 
     def choose_redirect(self, cycle):
+        if cycle < self.redirect_hold_until:
+            return None
         best = None
         for entry in self.entries:
             for plan in entry.plans:

@@ -1,9 +1,20 @@
 # Cycle checks, stimulus and measurements of the top level
 
-from collections import Counter
-from dataclasses import dataclass
+from collections import Counter, deque
+from dataclasses import dataclass, field
 
 from model import (
+    ALL_ENABLED,
+    CMD_ADDR,
+    CMD_CLEAR,
+    CMD_FLUSH,
+    COUNTER_NAMES,
+    CTRL_ADDR,
+    CTRL_ENABLES,
+    CTRL_FREEZE,
+    CTRL_RESET,
+    EVENT_NAMES,
+    PARTS,
     FTQ_DEPTH,
     FTQ_IDX_MASK,
     LAST_OFFSET,
@@ -11,12 +22,15 @@ from model import (
     BlockPred,
     CfiKind,
     Commit,
+    Enables,
     ErrKind,
     Redirect,
     TakenCfi,
     next_chunk_pc,
 )
+from model.control import COUNTER_MASK, ERROR_COUNTERS, EVENT_COUNTERS
 
+from top_apb import ApbAgent
 from top_backend import Backend, BenchError, Fetch, Knobs, make_rng
 from top_program import TruePath
 from top_scoreboard import DEEP_STACK, Mismatch, Scoreboard
@@ -26,6 +40,9 @@ RESET = "reset"
 SWEEP = "sweep"
 IDLE = "idle"
 RUN = "run"
+
+# Cycles of counter values kept for reads of earlier cycles
+COUNTER_HISTORY = 32
 
 
 class CheckFailure(AssertionError):
@@ -42,6 +59,7 @@ class Block:
     override: bool = False
     guess: object = None
     lookup: object = None
+    enables: Enables = field(default=ALL_ENABLED)
 
 
 class Bench:
@@ -55,10 +73,13 @@ class Bench:
         self.backend = Backend(make_rng(seed, "backend"), knobs, self.path)
         self.rng = make_rng(seed, "bench")
         self.scoreboard = Scoreboard(log)
+        self.apb = ApbAgent(log)
+        self.apb_seen = 0
         self.cover = Counter()
         self.stats = Counter()
         self.redirect_latency = []
         self.exception_latency = []
+        self.sweep_latency = []
         self.gaps = {"taken_hit": [], "fall_through": [], "override": []}
         self.start_with_commit = False
         self.phase = RESET
@@ -89,10 +110,29 @@ class Bench:
         self.planned_redirect = None
         self.planned_commit = None
 
+        # Register state as the bench applies it
+        self.ctrl_log = [(-1, CTRL_RESET)]
+        self.last_enables = ALL_ENABLED
+        self.s0_of_seq = {}
+        self.flush_due = {}
+        self.sweeping = False
+        self.sweep_start = None
+        self.sweep_end = None
+        self.sweep_starts = []
+        self.flush_now = False
+        self.clear_cycle = None
+        self.cycle_events = Counter()
+        self.counter_totals = Counter()
+        self.event_totals = Counter()
+        self.seen_totals = Counter()
+        self.counter_history = deque(maxlen=COUNTER_HISTORY)
+
     # Reset
 
     def reset_asserted(self, cycle):
         self.phase = RESET
+        self.apb.reset()
+        self.apb_seen = len(self.apb.completed)
         self._clear()
         self.scoreboard.reset()
         self.backend.restart()
@@ -111,11 +151,144 @@ class Bench:
     # One cycle: checks on what the design did, then the inputs for the next cycle
 
     def step(self, cycle, sample, drive):
+        self.apb.sample(cycle, sample.apb_pready, sample.apb_prdata, sample.apb_pslverr)
         try:
             self._check(cycle, sample, drive)
             return self._plan(cycle)
         except (Mismatch, BenchError) as error:
             raise CheckFailure(str(error)) from None
+
+    # Control register and commands, applied from the access cycle of each write
+
+    def ctrl_at(self, cycle):
+        """CTRL as it was in a cycle."""
+        for first, value in reversed(self.ctrl_log):
+            if first <= cycle:
+                return value
+        return CTRL_RESET
+
+    def enables_at(self, cycle):
+        return Enables.from_ctrl(self.ctrl_at(cycle))
+
+    def _take_registers(self, cycle, s):
+        for transfer in self.apb.completed[self.apb_seen :]:
+            self.apb_seen += 1
+            if not transfer.write or transfer.addr not in (CTRL_ADDR, CMD_ADDR):
+                continue
+
+            # The register tests judge the response, and a refused write changes nothing
+            if transfer.slverr:
+                self.log.info("cycle %d: %s refused", cycle, transfer)
+                continue
+            if transfer.addr == CTRL_ADDR:
+                value = transfer.wdata & (CTRL_ENABLES | CTRL_FREEZE)
+                self.ctrl_log.append((transfer.access_cycle + 1, value))
+                off = Enables.from_ctrl(value).off()
+                self.log.info(
+                    "cycle %d: CTRL %#05x, off: %s", cycle, value, ", ".join(off) if off else "none"
+                )
+                continue
+            if transfer.wdata & CMD_FLUSH:
+                if s.sweep_busy:
+                    self.cover["flush_ignored_busy"] += 1
+                    self.log.info("cycle %d: table flush written while a sweep runs, ignored", cycle)
+                else:
+                    self.flush_due[cycle + 2] = cycle
+                    self.log.info("cycle %d: table flush written, sweep due in cycle %d", cycle, cycle + 2)
+            if transfer.wdata & CMD_CLEAR:
+                self.clear_cycle = cycle
+
+    # Table flush sweep, seen on trace
+
+    def _check_sweep(self, cycle, s):
+        if self.sweeping and cycle == self.sweep_end:
+            if s.sweep_busy:
+                self.fail(cycle, f"sweep that started in cycle {self.sweep_start} still busy after {SWEEP_ROWS} cycles")
+            self.sweeping = False
+            self.log.info("cycle %d: table flush sweep done", cycle)
+        elif self.sweeping and not s.sweep_busy:
+            self.fail(cycle, f"sweep that started in cycle {self.sweep_start} ended after {cycle - self.sweep_start} cycles")
+        written = self.flush_due.pop(cycle, None)
+        if not s.sweep_busy or self.sweeping:
+            if written is not None:
+                self.fail(cycle, f"no sweep started two cycles after the table flush written in cycle {written}")
+            return
+        if written is None:
+            self.fail(cycle, "sweep started with no table flush written two cycles earlier")
+        self.sweeping = True
+        self.sweep_start = cycle
+        self.sweep_end = cycle + SWEEP_ROWS
+        self.sweep_starts.append(cycle)
+        self.flush_now = True
+        self.cover["flush"] += 1
+        if self.bpu_seq - self.commit_seq >= FTQ_DEPTH - 1:
+            self.cover["flush_queue_full"] += 1
+        if self.pipeline:
+            self.cover["flush_blocks_in_flight"] += 1
+        self.log.info(
+            "cycle %d: table flush sweep starts with %d entries live", cycle, self.bpu_seq - self.commit_seq
+        )
+
+    def pre_flush(self, s0_cycle, cycle):
+        """A block of s0_cycle meets a sweep that started by cycle."""
+        return any(s0_cycle < start <= cycle for start in self.sweep_starts)
+
+    # Event counts against the model, and the counters they feed
+
+    def _check_events(self, cycle, s):
+        expected = self.scoreboard.take_events(cycle)
+        expected.update(self.cycle_events)
+        seen = s.events
+        for name, count in seen.items():
+            self.seen_totals[name] += count
+        wrong = [name for name in EVENT_NAMES if expected[name] != seen.get(name, 0)]
+        if wrong:
+            details = ", ".join(f"{name} model {expected[name]} seen {seen.get(name, 0)}" for name in wrong)
+            self.fail(cycle, f"events differ from the model: {details}")
+
+        for kind, _ in s.errors:
+            name = "redirect_error" if kind == ErrKind.REDIRECT_IDX else "commit_error"
+            expected[name] += 1
+        self._count(cycle, expected)
+
+    def _count(self, cycle, events):
+        names = {**EVENT_COUNTERS, **ERROR_COUNTERS}
+        frozen = self.ctrl_at(cycle) & CTRL_FREEZE
+        for name, count in events.items():
+            if not count:
+                continue
+            counter = names[name]
+            self.event_totals[counter] += count
+            if not frozen:
+                self.counter_totals[counter] = (self.counter_totals[counter] + count) & COUNTER_MASK
+        if frozen and any(events.values()):
+            self.cover["event_while_frozen"] += 1
+        if self.clear_cycle == cycle:
+            self.counter_totals.clear()
+            self.clear_cycle = None
+        self.counter_history.append((cycle + 1, dict(self.counter_totals)))
+
+    def counter_value(self, name, cycle):
+        """Value of a counter as the register holds it in a cycle that has been checked,
+        or in the cycle after the last one."""
+        for visible, totals in reversed(self.counter_history):
+            if visible <= cycle:
+                return totals.get(name, 0)
+        if self.counter_history and cycle < self.counter_history[0][0]:
+            raise ValueError(f"counter values of cycle {cycle} are no longer kept")
+        return 0
+
+    def counters(self):
+        """Every counter as the register holds it after the last checked cycle."""
+        return {name: self.counter_totals.get(name, 0) for name in COUNTER_NAMES}
+
+    def check_counts(self, cycle):
+        """The event totals equal the model's counts since reset."""
+        model = self.scoreboard.model.counters()
+        wrong = [name for name in COUNTER_NAMES if model[name] != self.event_totals.get(name, 0) & COUNTER_MASK]
+        if wrong:
+            details = ", ".join(f"{name} model {model[name]} bench {self.event_totals.get(name, 0)}" for name in wrong)
+            self.fail(cycle, f"event totals differ from the model's counters: {details}")
 
     def _log_cycle(self, cycle, s, drive):
         events = []
@@ -151,16 +324,20 @@ class Bench:
     def _check(self, cycle, s, drive):
         if self.debug:
             self._log_cycle(cycle, s, drive)
+        self.cycle_events = Counter()
         if self.phase == RESET:
             self._check_quiet(cycle, s, "reset")
             if s.apb_pready:
                 self.fail(cycle, "APB ready high during reset")
             return
+        self._take_registers(cycle, s)
         if self.phase == SWEEP:
-            self._check_quiet(cycle, s, "sweep")
+            # The start and a dropped commit can come in the first ready cycle
+            self._check_quiet(cycle, s, "sweep", cycle < self.ready_cycle)
             if cycle < self.ready_cycle:
                 if s.redirect_ready or s.commit_ready:
                     self.fail(cycle, f"ready high before the sweep ended (expected from cycle {self.ready_cycle})")
+                self._count(cycle, Counter())
                 return
             if not (s.redirect_ready and s.commit_ready):
                 self.fail(cycle, "ready low in the first cycle after the sweep")
@@ -169,9 +346,8 @@ class Bench:
             self.phase = IDLE
             self.log.info("cycle %d: sweep done, ready high", cycle)
         if not (s.redirect_ready and s.commit_ready):
-            self.fail(cycle, "ready low outside reset and the sweep")
-        if s.sweep_busy:
-            self.fail(cycle, "sweep busy outside the initialization")
+            self.fail(cycle, "ready low outside reset and the initialization sweep")
+        self._check_sweep(cycle, s)
 
         redirect = drive.redirect if s.redirect_ready else None
         commit = drive.commit if s.commit_ready else None
@@ -182,17 +358,25 @@ class Bench:
         self._check_flush(cycle, s)
         if s.req_valid:
             self._check_request(cycle, s.req, request_taken, start_bpu)
+        # Transfers that the design applies count as events, dropped ones only as errors
         if commit is not None:
-            self._take_commit(cycle, commit, start_bpu)
+            if self._take_commit(cycle, commit, start_bpu):
+                self.cycle_events["commit"] += 1
         legal_redirect = False
         start_now = False
         if redirect is not None:
+            name = f"redirect_{int(redirect.kind)}"
             if not self.started:
                 self._take_start(cycle, redirect)
                 start_now = True
             else:
                 legal_redirect = self._take_redirect(cycle, redirect, start_bpu)
+            if start_now or legal_redirect:
+                self.cycle_events[name] += 1
         squash = legal_redirect or start_now
+        if s.s2_override:
+            self.cycle_events["guess_override"] += 1
+            self.scoreboard.model.note_override()
         if s.s2_override and not squash:
             self._take_override(cycle)
             squash = True
@@ -201,6 +385,9 @@ class Bench:
         self._check_stages(cycle, s)
         self._check_s3(cycle, s, legal_redirect)
         self._check_update(cycle, s)
+        if self.flush_now:
+            self.scoreboard.flush(cycle)
+            self.flush_now = False
         self._check_errors(cycle, s)
         self._check_waits(cycle, s)
         self._check_events(cycle, s)
@@ -208,11 +395,11 @@ class Bench:
         if self.started:
             self.stats["cycles"] += 1
 
-    def _check_quiet(self, cycle, s, phase):
+    def _check_quiet(self, cycle, s, phase, events=True):
         if s.req_valid or s.flush_valid or s.s0_fire or s.s3_valid or s.u2_valid or s.u3_valid:
             self.fail(cycle, f"activity during {phase}")
-        if s.events:
-            self.fail(cycle, f"table events {', '.join(s.events)} during {phase}")
+        if events and s.events:
+            self.fail(cycle, f"events {', '.join(s.events)} during {phase}")
         if phase == "reset" and (s.redirect_ready or s.commit_ready):
             self.fail(cycle, "ready high during reset")
 
@@ -262,18 +449,23 @@ class Bench:
         if planned is not None and not legal:
             self.fail(cycle, f"commit of entry {commit.idx} was meant to be legal")
         if not legal:
+            self.scoreboard.drop_commit(commit)
             self.expected_errors.append((cycle, ErrKind.COMMIT_IDX, commit.idx))
             self.cover["illegal_commit"] += 1
             if not self.started:
                 self.cover["commit_before_start"] += 1
                 self.start_with_commit = False
-            return
+            return False
         if planned is None:
             self.fail(cycle, f"commit of entry {commit.idx} was meant to be dropped")
         final = self.scoreboard.final(commit.idx)
         self._check_final_request(cycle, planned, final)
+        s0_cycle = self.s0_of_seq.pop(self.commit_seq)
+        if self.sweep_starts and s0_cycle < self.sweep_starts[-1]:
+            after = cycle >= self.sweep_starts[-1] + SWEEP_ROWS
+            self.cover["flush_commit_after_sweep" if after else "flush_commit_in_sweep"] += 1
         self.commit_seq += 1
-        self.expected_u2[cycle + 2] = commit
+        self.expected_u2[cycle + 2] = (commit, s0_cycle)
         self.expected_u3[cycle + 3] = commit.idx
         self.backend.commit_taken(cycle, planned)
         self.stats["commits"] += 1
@@ -281,6 +473,7 @@ class Bench:
             self.await_request = (cycle, self.await_commit[0], self.exception_latency, self.await_commit[1])
             self.await_commit = None
             self.expected_request_by = cycle + 2
+        return True
 
     def _check_final_request(self, cycle, entry, final):
         if final is None:
@@ -309,7 +502,7 @@ class Bench:
         self.fetch_seq = 0
         self.first_after_redirect = True
         self.pipeline = []
-        self.scoreboard.start(redirect.target)
+        self.scoreboard.start(redirect)
         self.await_request = (cycle, 0, self.redirect_latency, redirect.target)
         self.expected_request_by = cycle + 2
         self.last_redirect = cycle
@@ -328,6 +521,7 @@ class Bench:
         if seq is None:
             if planned is not None:
                 self.fail(cycle, f"redirect of entry {redirect.idx} was meant to be legal")
+            self.scoreboard.drop_redirect(redirect)
             self.expected_errors.append((cycle, ErrKind.REDIRECT_IDX, redirect.idx))
             self.cover["illegal_redirect"] += 1
             return False
@@ -335,6 +529,9 @@ class Bench:
             self.fail(cycle, f"redirect of entry {redirect.idx} was meant to be dropped")
         entry, plan = planned
         self._check_final_request(cycle, entry, self.scoreboard.final(redirect.idx))
+        self._count_redirect_enables(seq, start_bpu)
+        if self.sweeping:
+            self.cover["flush_redirect_in_sweep"] += 1
         effect = self.scoreboard.redirect(cycle, redirect)
         if effect.voids != plan.voids:
             self.fail(cycle, "bench and model disagree on whether the redirect voids its entry")
@@ -372,6 +569,15 @@ class Bench:
         self.stats["redirects"] += 1
         return True
 
+    def _count_redirect_enables(self, seq, start_bpu):
+        """A redirect whose younger, squashed blocks ran with other enables."""
+        own = self.enables_at(self.s0_of_seq[seq])
+        for younger in range(seq + 1, start_bpu):
+            s0_cycle = self.s0_of_seq.get(younger)
+            if s0_cycle is not None and self.enables_at(s0_cycle) != own:
+                self.cover["redirect_across_enable_change"] += 1
+                return
+
     def _take_override(self, cycle):
         block = self._block_at(cycle - 2)
         if block is None:
@@ -405,7 +611,7 @@ class Bench:
         if squash:
             return
         free = FTQ_DEPTH - (start_bpu - start_commit)
-        room = free >= 2 or (free >= 1 and self.first_after_redirect)
+        room = (free >= 2 or (free >= 1 and self.first_after_redirect)) and not s.sweep_busy
         if room:
             self.stats["room_cycles"] += 1
         else:
@@ -414,12 +620,22 @@ class Bench:
             if room:
                 self.fail(cycle, f"s0 idle with {free} free entries (one block per cycle expected)")
             return
+        if s.sweep_busy:
+            self.fail(cycle, "s0 fired during a table flush sweep")
         if not room:
             self.fail(cycle, f"s0 fired with {free} free entries")
         if s.s0_idx != start_bpu & FTQ_IDX_MASK:
             self.fail(cycle, f"s0 reserved entry {s.s0_idx}, expected {start_bpu & FTQ_IDX_MASK}")
-        self.pipeline.append(Block(cycle, start_bpu, first=self.first_after_redirect))
+        enables = self.enables_at(cycle)
+        self.pipeline.append(Block(cycle, start_bpu, first=self.first_after_redirect, enables=enables))
         self.s0_by_seq[start_bpu] = cycle
+        self.s0_of_seq[start_bpu] = cycle
+        for part in PARTS:
+            if getattr(enables, part) and not getattr(self.last_enables, part):
+                self.cover[f"{part}_on_again"] += 1
+        self.last_enables = enables
+        if self.sweep_starts and cycle == self.sweep_starts[-1] + SWEEP_ROWS:
+            self.cover["flush_resumed"] += 1
         self.bpu_seq = start_bpu + 1
         self.first_after_redirect = False
         self.stats["blocks"] += 1
@@ -433,6 +649,8 @@ class Bench:
         self.pipeline.remove(block)
         if not s.s3_valid:
             self.fail(cycle, f"block of entry {block.seq & FTQ_IDX_MASK} did not reach s3")
+        if self.sweeping:
+            self.cover["flush_block_finishes_in_sweep"] += 1
         if s.s3_idx != block.seq & FTQ_IDX_MASK:
             self.fail(cycle, f"s3 wrote entry {s.s3_idx}, expected {block.seq & FTQ_IDX_MASK}")
         final = self.scoreboard.s3(cycle, s.s3_idx, s.s3_final, s.s3_obs, block)
@@ -450,12 +668,6 @@ class Bench:
         if block.first:
             self._check_return_stack(cycle, s, block)
         self.scoreboard.s1(cycle, block)
-
-    def _check_events(self, cycle, s):
-        wrong = self.scoreboard.check_events(cycle, set(s.events))
-        if wrong:
-            details = ", ".join(f"{name} {'seen' if name in s.events else 'expected'}" for name in wrong)
-            self.fail(cycle, f"table events differ from the model: {details}")
 
     def _check_stack_state(self, cycle, s, redirected):
         """The return stack on trace, after the updates of the cycle, is the model's.
@@ -496,11 +708,20 @@ class Bench:
         """The micro-BTB guesses the last final block of a start, or the fall-through."""
         start = final.start_pc
         guesses = [BlockPred(next_chunk_pc(start), LAST_OFFSET, False, 0, 0)]
-        learned = [pred for written, pred in self.micro_btb.get(start, []) if written < block.s0_cycle]
-        if learned:
-            guesses.append(learned[-1])
-        self.micro_btb.setdefault(start, []).append((cycle, final.pred))
-        del self.micro_btb[start][:-4]
+
+        # A sweep clears the micro-BTB for the blocks that enter s0 after it
+        floor = max((begin for begin in self.sweep_starts if begin < block.s0_cycle), default=-1)
+        learned = [pred for written, pred in self.micro_btb.get(start, []) if floor <= written < block.s0_cycle]
+        if block.enables.ubtb:
+            if learned:
+                guesses.append(learned[-1])
+            self.micro_btb.setdefault(start, []).append((cycle, final.pred))
+            del self.micro_btb[start][:-4]
+        else:
+            if block.override:
+                self.cover["ubtb_off_override"] += 1
+            if learned and learned[-1] == final.pred:
+                self.cover["ubtb_off_hit_masked"] += 1
 
         idx = block.seq & FTQ_IDX_MASK
         if block.override:
@@ -539,13 +760,14 @@ class Bench:
     # Update pipeline and errors
 
     def _check_update(self, cycle, s):
-        commit = self.expected_u2.pop(cycle, None)
+        expected = self.expected_u2.pop(cycle, None)
+        commit = expected[0] if expected else None
         if s.u2_valid:
             if commit is None:
                 self.fail(cycle, f"u2 write of entry {s.u2_idx} with no commit two cycles earlier")
             if s.u2_idx != commit.idx:
                 self.fail(cycle, f"u2 wrote entry {s.u2_idx}, expected {commit.idx}")
-            self.scoreboard.commit(cycle, commit)
+            self.scoreboard.commit(cycle, commit, not self.pre_flush(expected[1], cycle))
         elif commit is not None:
             self.fail(cycle, f"commit of entry {commit.idx} has no u2 write")
         idx = self.expected_u3.pop(cycle, None)
@@ -572,6 +794,11 @@ class Bench:
             self.fail(cycle, f"no error event for the dropped {ErrKind(item[1]).name.lower()} of entry {item[2]}")
 
     def _check_waits(self, cycle, s):
+        # A corrected block waits in s0 for the end of a sweep, and its figure is kept apart
+        if self.await_request is not None and s.sweep_busy:
+            since, seq, _, target = self.await_request
+            self.await_request = (since, seq, self.sweep_latency, target)
+            self.expected_request_by = max(self.expected_request_by, cycle + 2)
         if self.await_request is not None and cycle >= self.expected_request_by:
             self.fail(
                 cycle,
@@ -692,7 +919,11 @@ class Bench:
                     f"bubbles after {name.replace('_', ' ')}: {len(values)} blocks, "
                     f"max {max(values)}, mean {sum(values) / len(values):.3f}"
                 )
-        for name, values in (("redirect", self.redirect_latency), ("commit after a full-queue redirect", self.exception_latency)):
+        for name, values in (
+            ("redirect", self.redirect_latency),
+            ("commit after a full-queue redirect", self.exception_latency),
+            ("redirect that waited for a sweep", self.sweep_latency),
+        ):
             if values:
                 lines.append(
                     f"first corrected request after {name}: {len(values)} cases, max {max(values)} cycles"

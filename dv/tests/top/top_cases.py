@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from model import CMD_ADDR, CMD_FLUSH, CTRL_ADDR, CTRL_ENABLES, CTRL_FREEZE, CTRL_RESET, FTQ_DEPTH, PARTS, SWEEP_ROWS
+from model.control import ERR_ADDR, EVENT_COUNTERS, ID_ADDR, ID_VALUE
 from top_backend import Knobs
 from top_bench import RESET, CheckFailure, Bench
 from top_program import Program, random_program
@@ -42,6 +44,7 @@ class Harness:
     def __init__(self, dut, bench):
         self.dut = dut
         self.bench = bench
+        self.apb = bench.apb
         self.ports = Ports(dut)
         self.log = dut._log
         self.cycle = 0
@@ -62,6 +65,7 @@ class Harness:
     async def cycle_start(self):
         await RisingEdge(self.dut.clk_i)
         self.cycle += 1
+        self.drive.apb = self.apb.drive()
         self.ports.drive(self.drive)
 
     async def cycle_end(self):
@@ -116,6 +120,14 @@ class Harness:
                 stats["overrides"],
             )
 
+    async def run_until(self, condition, limit, what):
+        """Run until the condition holds, at most limit cycles."""
+        for _ in range(limit):
+            if condition():
+                return
+            await self.run(1)
+        raise CheckFailure(f"cycle {self.cycle}: no {what} within {limit} cycles")
+
     async def drain(self, cycles=12):
         """Stop new transfers and let every expectation settle."""
         self.bench.quiet = True
@@ -132,8 +144,15 @@ class Harness:
             for name, items in pending.items():
                 if items:
                     raise CheckFailure(f"cycle {self.cycle}: {name} expectations left at the end: {items}")
-        totals = bench.scoreboard.event_counts
-        self.log.info("table events: %s", ", ".join(f"{name} {totals[name]}" for name in sorted(totals)))
+            bench.check_counts(self.cycle)
+        self.log.info(
+            "events, model and seen: %s",
+            ", ".join(
+                f"{name} {bench.event_totals[counter]}/{bench.seen_totals[name]}"
+                for name, counter in EVENT_COUNTERS.items()
+                if bench.event_totals[counter] or bench.seen_totals[name]
+            ),
+        )
 
     def finish(self, cover=()):
         bench = self.bench
@@ -325,41 +344,148 @@ async def targets(dut):
 
 @cocotb.test()
 async def register_port(dut):
-    """Every APB access is refused, and ready stays low in reset."""
+    """Reads, writes and read-backs of a read-only, a read-write, a write-one-to-clear
+    and an unmapped address, under traffic."""
     bench, config = make_bench(dut)
     harness = Harness(dut, bench)
     await harness.power_on()
     await harness.run(600)
-    for address in (0x000, 0x004, 0x010, 0xFFC):
-        for write in (0, 1):
-            # Set-up phase
-            await harness.cycle_start()
-            dut.apb_psel_i.value = 1
-            dut.apb_penable_i.value = 0
-            dut.apb_pwrite_i.value = write
-            dut.apb_paddr_i.value = address
-            dut.apb_pwdata_i.value = 0xA5A5A5A5
-            await harness.cycle_end()
 
-            # Access phase
-            await harness.cycle_start()
-            dut.apb_penable_i.value = 1
-            await harness.cycle_end()
-            ready = int(dut.apb_pready_o.value)
-            error = int(dut.apb_pslverr_o.value)
-            data = int(dut.apb_prdata_o.value)
-            operation = "write" if write else "read"
-            if ready != 1 or error != 1 or data != 0:
-                raise CheckFailure(
-                    f"APB {operation} of {address:#x}: ready {ready}, error {error}, "
-                    f"data {data:#x} (expected 1, 1, 0)"
-                )
-            dut._log.info("APB %s of %#x refused", operation, address)
-
-            await harness.cycle_start()
-            dut.apb_psel_i.value = 0
-            dut.apb_penable_i.value = 0
-            await harness.cycle_end()
+    # Address: read value, value read back after writing the pattern, error
+    pattern = 0xA5A5A5A5
+    expected = {
+        ID_ADDR: (ID_VALUE, ID_VALUE, False),
+        CTRL_ADDR: (CTRL_RESET, pattern & (CTRL_ENABLES | CTRL_FREEZE), False),
+        ERR_ADDR: (0, 0, False),
+        0xFFC: (0, 0, True),
+    }
+    transfers = []
+    for address in expected:
+        transfers.append((address, harness.apb.read(address), harness.apb.write(address, pattern), harness.apb.read(address)))
+    await harness.run_until(lambda: harness.apb.idle, 40, "end of the APB transfers")
+    for address, first, write, second in transfers:
+        before, after, error = expected[address]
+        for transfer, data in ((first, before), (write, None), (second, after)):
+            if transfer.slverr != error or (data is not None and transfer.rdata != data):
+                shown = "" if data is None else f" and data {data:#010x}"
+                raise CheckFailure(f"{transfer} (expected error {int(error)}{shown})")
+            dut._log.info("%s", transfer)
     await harness.run(200)
     await harness.drain()
     harness.finish()
+
+
+def set_part(ctrl, part, on):
+    bit = 1 << PARTS.index(part)
+    return ctrl | bit if on else ctrl & ~bit
+
+
+ENABLE_COVER = (
+    tuple(f"{part}_off_block" for part in PARTS)
+    + tuple(f"{part}_on_again" for part in PARTS)
+    + ("redirect_across_enable_change", "ubtb_off_override")
+)
+
+# Random programs hold calls, loops and correlated branches, so every part has work
+ENABLE_COVER_RANDOM = (
+    "ubtb_off_hit_masked",
+    "tage_provider_masked",
+    "tage_off_commit_trains_base",
+    "loop_off_commit",
+    "ras_off_commit",
+)
+
+
+@cocotb.test()
+async def enables(dut):
+    """Each part turned off and on again at random points under traffic."""
+    knobs = Knobs(replay_rate=0.01, back_to_back_rate=0.2)
+    bench, config = make_bench(dut, knobs)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    rng = random.Random(f"{config['seed']}:enables")
+    cycles = config["cycles"]
+
+    # Plan off windows per part, long ones and ones of a few cycles, free to overlap
+    changes = {}
+    for part in PARTS:
+        for window in range(4):
+            start = rng.randint(cycles // 10, cycles * 8 // 10)
+            length = rng.randint(1, 4) if window == 0 else rng.randint(40, cycles // 8)
+            changes.setdefault(start, []).append((part, -1))
+            changes.setdefault(start + length, []).append((part, 1))
+
+    # Write CTRL at each change, whatever is in flight
+    off = {part: 0 for part in PARTS}
+    ctrl = CTRL_RESET
+    now = 0
+    writes = 0
+    for when in sorted(changes):
+        await harness.run(when - now)
+        now = when
+        for part, step in changes[when]:
+            off[part] -= step
+        value = CTRL_RESET
+        for part in PARTS:
+            value = set_part(value, part, off[part] == 0)
+        if value != ctrl:
+            harness.apb.write(CTRL_ADDR, value)
+            ctrl = value
+            writes += 1
+    await harness.run(cycles - now)
+    dut._log.info("%d CTRL writes", writes)
+    await harness.drain()
+    extra = ENABLE_COVER_RANDOM if config["program"].startswith("random") else ()
+    harness.finish(required(*ENABLE_COVER, *extra))
+
+
+FLUSH_COVER = (
+    "flush_queue_full",
+    "flush_redirect_in_sweep",
+    "flush_commit_in_sweep",
+    "flush_commit_after_sweep",
+    "flush_commit_untrained",
+    "flush_ignored_busy",
+    "flush_resumed",
+    "flush_block_finishes_in_sweep",
+)
+
+
+@cocotb.test()
+async def table_flush(dut):
+    """Table flushes under traffic, with the queue full and commits held past the sweep."""
+    knobs = Knobs(replay_rate=0.005, back_to_back_rate=0.0)
+    bench, config = make_bench(dut, knobs)
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    rng = random.Random(f"{config['seed']}:flush")
+    cycles = config["cycles"]
+    await harness.run(cycles // 5)
+
+    # Flush with commits flowing through the sweep
+    harness.apb.write(CMD_ADDR, CMD_FLUSH)
+    await harness.run(SWEEP_ROWS + rng.randint(200, 600))
+
+    # Flush with every entry live, commits held until after the sweep and
+    # redirects until the middle of it
+    for _ in range(6):
+        backend = bench.backend
+        backend.commit_hold_until = harness.cycle + SWEEP_ROWS + rng.randint(200, 300)
+        backend.redirect_hold_until = harness.cycle + rng.randint(200, 500)
+        await harness.run_until(lambda: bench.bpu_seq - bench.commit_seq >= FTQ_DEPTH - 1, 150, "full queue")
+        harness.apb.write(CMD_ADDR, CMD_FLUSH)
+        await harness.run(SWEEP_ROWS + rng.randint(300, 600))
+        if bench.cover["flush_queue_full"] and bench.cover["flush_commit_after_sweep"]:
+            break
+
+    # A second write during the sweep is ignored
+    harness.apb.write(CMD_ADDR, CMD_FLUSH)
+    await harness.run(rng.randint(10, SWEEP_ROWS - 10))
+    harness.apb.write(CMD_ADDR, CMD_FLUSH)
+    await harness.run(SWEEP_ROWS + rng.randint(200, 600))
+
+    await harness.run(max(0, cycles - harness.cycle))
+    await harness.drain()
+    harness.finish(required(*FLUSH_COVER))
+    if bench.cover["flush"] < 3:
+        raise CheckFailure(f"only {bench.cover['flush']} table flushes seen")

@@ -14,7 +14,7 @@ LONG_CALL_BLOCKS = 128
 DEEP_STACK = 8
 
 # Table events that a commit raises, by the update stage that pulses them
-COMMIT_EVENT_STAGES = {"tage_alloc": 2, "tage_alloc_fail": 2, "tage_useful_reset": 2, "loop_alloc": 3}
+COMMIT_EVENT_STAGES = {"btb_alloc": 2, "tage_alloc": 2, "tage_alloc_fail": 2, "tage_useful_reset": 2, "loop_alloc": 3}
 
 
 class Mismatch(AssertionError):
@@ -28,7 +28,8 @@ class Scoreboard:
     loop and return-stack restore of a redirect taken in the cycle before,
     the s2 update of the block in s2, the s1 reads of the block in s1, the
     u2 training of a commit, and last the u3 memory writes, which reads from
-    the next cycle on see.
+    the next cycle on see. A table flush comes after all of these in the
+    first cycle of its sweep.
     """
 
     def __init__(self, log):
@@ -45,7 +46,6 @@ class Scoreboard:
         self.push_seq = {}
         self.final_seq = 0
         self.expected_events = {}
-        self.event_counts = Counter()
 
     def reset(self):
         self.archive.update(self._model_events())
@@ -58,10 +58,10 @@ class Scoreboard:
         self.push_seq.clear()
         self.next_start = None
 
-    def start(self, target):
-        self.model.start()
+    def start(self, redirect):
+        self.model.start(redirect)
         self.finals.clear()
-        self.next_start = target
+        self.next_start = redirect.target
 
     # Cycle order
 
@@ -88,8 +88,7 @@ class Scoreboard:
     def s2(self, cycle, block):
         lookup = block.lookup
         count = self.model.ras.count
-        if self.model.speculate(block.seq & FTQ_IDX_MASK, lookup):
-            self._expect_event(cycle, "ras_underflow")
+        self.model.speculate(block.seq & FTQ_IDX_MASK, lookup)
         if lookup.ras_op == RasOp.PUSH and count == RAS_DEPTH:
             self.cover["ras_overflow"] += 1
 
@@ -100,7 +99,7 @@ class Scoreboard:
         self._apply_writes_before(read_cycle)
         if self.next_start is None:
             raise Mismatch(f"cycle {cycle}: block in s1 before the start")
-        lookup = self.model.lookup(self.next_start)
+        lookup = self.model.lookup(self.next_start, block.enables)
         self._count_meetings(read_cycle, lookup, block.first)
         block.lookup = lookup
         self.next_start = lookup.final.pred.next_pc
@@ -138,8 +137,22 @@ class Scoreboard:
         self.finals[idx] = expected
         self.blocks += 1
         self.final_seq += 1
+        self._expect_event(cycle, "block")
+        if lookup.underflow:
+            self._expect_event(cycle, "ras_underflow")
+        loop_overrides = sum(int(bool(used)) for used in lookup.observed.loop_used)
+        if loop_overrides:
+            self._expect_event(cycle, "loop_override", loop_overrides)
         self._count(expected, lookup, block)
+        self._count_enables(expected, lookup, block)
         return expected
+
+    def _count_enables(self, final, lookup, block):
+        """Blocks predicted with a part off, and what the part would have changed."""
+        for part in block.enables.off():
+            self.cover[f"{part}_off_block"] += 1
+        for name in lookup.masked:
+            self.cover[f"{name}_masked"] += 1
 
     def _count(self, final, lookup, block):
         valid = final.slot_valid
@@ -259,9 +272,9 @@ class Scoreboard:
         entry = self.model.entry(idx)
         return None if entry is None else entry.final.start_pc & 0xF
 
-    def commit(self, cycle, commit):
+    def commit(self, cycle, commit, train=True):
         try:
-            result = self.model.commit_entry(commit)
+            result = self.model.commit_entry(commit, train)
         except ModelError as error:
             raise Mismatch(f"cycle {cycle}: {error}") from None
         self.finals.pop(commit.idx, None)
@@ -270,8 +283,9 @@ class Scoreboard:
             self.cover["ras_commit_pop"] += 1
         for name, value in result.events.items():
             if value:
-                self._expect_event(cycle + COMMIT_EVENT_STAGES[name] - 2, name)
+                self._expect_event(cycle + COMMIT_EVENT_STAGES[name] - 2, name, value)
         self._count_training(result)
+        self._count_skipped_training(result, commit)
         if result.events["tage_useful_reset"]:
             self.cover["tage_useful_reset"] += 1
         if result.events["tage_alloc_fail"]:
@@ -280,6 +294,21 @@ class Scoreboard:
             self.cover["tage_alloc"] += 1
         if result.events["loop_alloc"]:
             self.cover["loop_alloc"] += 1
+
+    def _count_skipped_training(self, result, commit):
+        """Commits whose training a disabled part or a table flush held back."""
+        enables = result.meta.enables
+        trains = any(outcome is not None for outcome in result.outcomes)
+        if not result.trained:
+            self.cover["flush_commit_untrained"] += 1
+            return
+        if trains and not enables.tage:
+            self.cover["tage_off_commit_trains_base"] += 1
+        if trains and not enables.loop:
+            self.cover["loop_off_commit"] += 1
+        cfi = commit.taken_cfi
+        if not enables.ras and cfi.valid and cfi.kind in (CfiKind.CALL, CfiKind.RET, CfiKind.POP_PUSH):
+            self.cover["ras_off_commit"] += 1
 
     def _count_training(self, result):
         meta = result.meta
@@ -310,19 +339,32 @@ class Scoreboard:
 
     # Table events, one pulse per commit or block at the stage that raises it
 
-    def _expect_event(self, cycle, name):
-        self.expected_events.setdefault(cycle, set()).add(name)
-        self.event_counts[f"model_{name}"] += 1
+    def _expect_event(self, cycle, name, count=1):
+        self.expected_events.setdefault(cycle, Counter())[name] += count
 
-    def check_events(self, cycle, seen):
-        """Names of the pulses that differ from the model in this cycle."""
-        expected = self.expected_events.pop(cycle, set())
-        for name in seen:
-            self.event_counts[f"seen_{name}"] += 1
-        return sorted(expected.symmetric_difference(seen))
+    def take_events(self, cycle):
+        """Counts of the events that the model expects in this cycle."""
+        return self.expected_events.pop(cycle, Counter())
 
     def pending_events(self):
-        return {cycle: sorted(names) for cycle, names in self.expected_events.items()}
+        return {cycle: dict(names) for cycle, names in self.expected_events.items()}
+
+    # Table flush, applied after the s1 reads and the u2 training of its first cycle
+
+    def flush(self, cycle):
+        for item in self.pending:
+            item[1] = []
+        self.written.clear()
+        self.model.flush()
+        self.log.info("cycle %d: tables flushed in the model", cycle)
+
+    # Dropped transfers
+
+    def drop_redirect(self, redirect):
+        self.model.drop_redirect(redirect)
+
+    def drop_commit(self, commit):
+        self.model.drop_commit(commit)
 
     # Coverage
 

@@ -3,7 +3,8 @@
 from dataclasses import dataclass, field
 
 from model import NO_TAKEN_CFI, BlockPred, CfiKind, Commit, ErrKind, FinalPred, Redirect
-from model.predictor import EVENT_NAMES, Observed
+from model.control import EVENT_WIDTH, decode_events
+from model.predictor import Observed
 
 
 @dataclass(frozen=True)
@@ -26,6 +27,8 @@ class Sample:
     redirect_ready: bool = False
     commit_ready: bool = False
     apb_pready: bool = False
+    apb_prdata: int = 0
+    apb_pslverr: bool = False
     s0_fire: bool = False
     s0_idx: int = 0
     s2_override: bool = False
@@ -39,7 +42,7 @@ class Sample:
     s3_obs: Observed | None = None
     sweep_busy: bool = False
     errors: list = field(default_factory=list)
-    events: list = field(default_factory=list)
+    events: dict = field(default_factory=dict)
     ras_top: int = 0
     ras_count: int = 0
 
@@ -51,6 +54,7 @@ class Drive:
     req_ready: bool = False
     redirect: Redirect | None = None
     commit: Commit | None = None
+    apb: dict | None = None
 
 
 def final_from_fields(values):
@@ -68,6 +72,9 @@ def final_from_fields(values):
         slot_kind=(CfiKind(values["slot0_kind"]), CfiKind(values["slot1_kind"])),
         slot_taken=(bool(values["slot0_taken"]), bool(values["slot1_taken"])),
     )
+
+
+APB_IDLE = {"apb_psel_i": 0, "apb_penable_i": 0, "apb_pwrite_i": 0, "apb_paddr_i": 0, "apb_pwdata_i": 0}
 
 
 class Ports:
@@ -95,6 +102,10 @@ class Ports:
         self.final_handles = {name: getattr(dut, f"trace_s3_{name}_o") for name in self.FINAL_FIELDS}
         self.last_redirect = None
         self.last_commit = None
+        self.last_apb = APB_IDLE
+        width = len(dut.trace_events_o)
+        if width != EVENT_WIDTH:
+            raise ValueError(f"trace events are {width} bits wide, the bench decodes {EVENT_WIDTH}")
 
     def sample(self):
         dut = self.dut
@@ -114,6 +125,8 @@ class Ports:
         sample.redirect_ready = bool(dut.redirect_ready_o.value)
         sample.commit_ready = bool(dut.commit_ready_o.value)
         sample.apb_pready = bool(dut.apb_pready_o.value)
+        sample.apb_prdata = int(dut.apb_prdata_o.value)
+        sample.apb_pslverr = bool(dut.apb_pslverr_o.value)
         sample.s0_fire = bool(dut.trace_s0_fire_o.value)
         if sample.s0_fire:
             sample.s0_idx = int(dut.trace_s0_idx_o.value)
@@ -144,9 +157,7 @@ class Ports:
             sample.errors.append((ErrKind.COMMIT_IDX, int(dut.trace_err_commit_idx_o.value)))
         events = int(dut.trace_events_o.value)
         if events:
-            # table_events_t holds the first name in its most significant bit
-            top = len(EVENT_NAMES) - 1
-            sample.events = [name for bit, name in enumerate(EVENT_NAMES) if (events >> (top - bit)) & 1]
+            sample.events = {name: count for name, count in decode_events(events).items() if count}
         sample.ras_top = int(dut.trace_ras_top_o.value)
         sample.ras_count = int(dut.trace_ras_count_o.value)
         return sample
@@ -178,6 +189,11 @@ class Ports:
             dut.commit_cfi_rvc_i.value = int(cfi.rvc)
             dut.commit_cfi_target_i.value = cfi.target
             self.last_commit = commit
+        apb = drive.apb or APB_IDLE
+        if apb != self.last_apb:
+            for name, value in apb.items():
+                getattr(dut, name).value = value
+            self.last_apb = apb
 
     def idle(self):
         dut = self.dut
@@ -209,3 +225,4 @@ class Ports:
             getattr(dut, name).value = 0
         self.last_redirect = None
         self.last_commit = None
+        self.last_apb = APB_IDLE
