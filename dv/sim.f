@@ -18,3 +18,6 @@ dv/checkers/dbp_ras_checker.sv
 dv/checkers/dbp_ftq_checker.sv
 dv/checkers/dbp_regs_checker.sv
 dv/checkers/dbp_top_checker.sv
+
+// Testbench monitors
+dv/tb/dbp_tb_ram_reads.sv
