@@ -1,16 +1,15 @@
 """Fetch target queue unit tests on Verilator."""
 
-import os
 import sys
 import time
 from pathlib import Path
 
 import pytest
 from cocotb_tools.check_results import get_results
-from simbuild import build_once
+from simbuild import build_once, build_root
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+BUILD_ROOT = build_root(ROOT)
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "ftq"
 BUILD_DIR = BUILD_ROOT / "vftq"
 TOPLEVEL = "dbp_ftq"

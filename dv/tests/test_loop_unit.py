@@ -1,15 +1,14 @@
 """Loop predictor unit tests on Verilator."""
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
 from cocotb_tools.check_results import get_results
-from simbuild import build_once
+from simbuild import build_once, build_root
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+BUILD_ROOT = build_root(ROOT)
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "loop"
 BUILD_DIR = BUILD_ROOT / "loop"
 TOPLEVEL = "dbp_loop"
@@ -21,6 +20,7 @@ TESTS = [
     "test_random_ports",
     "test_commits_back_to_back",
     "test_count_overflow",
+    "test_spec_count_saturates",
     "test_restore_meets_alloc",
     "test_table_flush",
     "test_reset_in_traffic",

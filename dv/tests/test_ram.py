@@ -2,15 +2,15 @@
 
 from pathlib import Path
 
-import os
 import sys
 
 import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+from simbuild import build_root, coverage_args
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+BUILD_ROOT = build_root(ROOT)
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "ram"
 TEST_COUNT = 6
 SEED = 1931
@@ -39,7 +39,7 @@ def test_ram(depth, width, mapping):
         hdl_toplevel="dbp_ram_1r1w",
         parameters={"Depth": depth, "Width": width},
         build_dir=build_dir,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + coverage_args(),
         timescale=("1ns", "1ps"),
     )
     # The simulator finds the test module through this process's path

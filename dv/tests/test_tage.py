@@ -1,15 +1,14 @@
 """TAGE unit tests on Verilator."""
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
 from cocotb_tools.check_results import get_results
-from simbuild import build_once
+from simbuild import build_once, build_root
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+BUILD_ROOT = build_root(ROOT)
 TEST_MODULE_DIR = Path(__file__).resolve().parent / "tage"
 BUILD_DIR = BUILD_ROOT / "acc" / "tage"
 TOPLEVEL = "dbp_tage"
@@ -22,6 +21,7 @@ TESTS = [
     "test_random_stream_c",
     "test_periodic_fold_zero",
     "test_useful_reset_in_burst",
+    "test_useful_reset_second_slot",
     "test_commit_meets_lookup",
     "test_correlated_triples",
     "test_allocation_invariant",

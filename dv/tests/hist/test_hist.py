@@ -2,14 +2,16 @@
 
 from pathlib import Path
 
-import os
 import sys
 
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
-BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+from simbuild import build_root, coverage_args  # noqa: E402
+
+BUILD_ROOT = build_root(ROOT)
 TEST_MODULE_DIR = Path(__file__).resolve().parent
 TEST_COUNT = 6
 SEED = 2207
@@ -33,7 +35,7 @@ def test_hist():
         sources=sources,
         hdl_toplevel="dbp_hist",
         build_dir=build_dir,
-        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"],
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique"] + coverage_args(),
         timescale=("1ns", "1ps"),
     )
     # The simulator finds the test module through this process's path
