@@ -46,6 +46,10 @@ The tables learn only at commit.
   and one speculative slot per queue entry, restored exactly.
 - Fetch target queue of 64 entries with a four-stage commit update
   pipeline.
+- APB3 register unit with enables for the micro-BTB, TAGE, loop predictor
+  and return stack, a table-flush command, sticky errors with the offending
+  index and 19 tear-free 64-bit event counters. The C header
+  `include/dbp_regs.h` gives the register map.
 
 The interfaces and every prediction and training rule are specified in
 `doc/interface.rst` and `doc/prediction.rst`. `doc/microarchitecture.rst`
@@ -57,6 +61,7 @@ describes the pipeline, `doc/verification.rst` the testbench and
 | Folder | Contents |
 |---|---|
 | `rtl/` | Design, one module per file, `rtl/dbp.f` lists it |
+| `include/` | C register header |
 | `dv/` | Reference model, testbenches, checkers, macro models, mutants, accuracy study |
 | `dv/tests/cases/` | Programs and streams the project writes |
 | `doc/` | Specification and user guide (reStructuredText) |
@@ -87,16 +92,21 @@ requirement's, and a figure below its target fails its test.
 | Redirect to first corrected fetch | at most two cycles | 2 cycles at most over 734 redirects; two cycles after the freeing commit in the full-queue case that the specification states | `make test` (same cases, `queue_full-tight_loop-302`) |
 | Accuracy, TAGE path against gshare | at least 25% fewer conditional mispredictions | 27.3% fewer over all workloads (16.29 against 22.39 per 1,000 instructions), 27.4% on the RISC-V programs, 26.7% on the synthetic streams, 20 blocks in flight | `make accuracy` |
 | Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
-| Loop predictor on nested loops, RTL | (reported, no target) | 6.60 conditional mispredictions per 1,000 committed instructions on the nested-loop stream over 24,000 cycles, with 152 commits where the loop predictor was right and TAGE wrong and 15 wrong overrides. The RTL always has the loop predictor, so there is no RTL figure without it. | `make test` (`test_top_accuracy`) |
-| Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 3 ps of worst setup slack, on the s0 path from the PC register into the history manager; 187,633 cells including 61 register file macros, 43,400 µm² in all. The netlist before layout buffers its high-fanout nets shows −822 ps. | `make synth` |
+| Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 42.5% fewer conditional mispredictions (100.52 against 174.93 per 1,000 conditional branches) over the first 50,000 instructions of each of the 10 workloads, with the loop predictor off; the model in the same harness gives 43.2% | `make accuracy-rtl` |
+| Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
+| Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.5 ps of worst setup slack, on the path from a BTB way memory's read register into the loop predictor's s2 lookup register; 191,174 cells including 61 register file macros, 44,289 µm² in all. The netlist before layout buffers its high-fanout nets shows −851 ps. | `make synth` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
-for bit in every top-level test. The traces come from RISC-V programs in
+for bit in every top-level test. `make accuracy-rtl` runs the RTL with its
+scoreboard over short traces and the gshare over the same committed
+instructions with the training delays measured on the RTL. The traces come from RISC-V programs in
 `dv/tests/cases/programs/`, compiled with `gcc-riscv64-unknown-elf` and
 run under QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`), which
 stands in for Spike, which is not served here. Synthetic streams add
 correlated branch triples, nested fixed-count loops and deep recursion.
-`make accuracy` needs those two Debian packages.
+`make accuracy` and `make accuracy-rtl` need those two Debian packages.
+The short traces of the programs are kept in `dv/tests/cases/traces/`, so
+one RTL accuracy case runs in `make test` without them.
 
 `make test` runs 190 tests: the top level against the reference model (30
 cases, directed and random on fixed seeds, with backpressure, illegal
@@ -111,12 +121,8 @@ and every one of them is killed.
 
 | Item | Reason |
 |---|---|
-| Register unit not built | The APB port answers every access with PSLVERR. There are no enables, table-flush command, status, sticky error registers or event counters yet, and no C header. The table events and the error reports exist on the observation points. The rule for the table flush is in `doc/interface.rst`. |
 | No coverage or formal targets yet | They join CI once the register unit runs at the top level. |
 | Two of the 30 mutants not drawn | They belong to the register unit. |
 | No layout run | `make pnr`, the equivalence check and the gate-level test are release steps and have not been run. `make synth` gives the layout estimate, and the netlist paths before buffering are far from closing on high-fanout nets. |
-| Useful-counter reset not reached at the top level | It needs about 255 failed allocations, far more than a top-level test reaches in its run time. The TAGE unit testbench covers it (`test_useful_reset_in_burst`). |
-| RTL accuracy on short traces not reported | The harness of `make accuracy` drives the model only. The RTL matches the model on every top-level stream, but no accuracy figure is taken from the RTL yet. |
-| Event pulses count commits | A commit that allocates in TAGE or the loop predictor for both slots gives one pulse. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
