@@ -14,9 +14,11 @@ the model.
 The model covers everything that :doc:`prediction` specifies: the main
 BTB, the bimodal base, TAGE with its useful counters and allocation, the
 global history and its folded registers, the loop predictor, the return
-address stack and the fetch target queue. The testbench checks the
-micro-BTB through its guesses and its timing. The register port is checked
-only for the error response that :doc:`interface` gives it today.
+address stack and the fetch target queue. It also covers the enables, the
+table flush and the event counts of :doc:`interface`. The testbench checks the
+micro-BTB through its guesses and its timing. The register tests check
+every register against a register model of their own, and every counter
+against the reference model.
 
 Running the tests
 -----------------
@@ -37,8 +39,8 @@ wrapper, with ``--assert`` and ``--x-initial unique``, and is rebuilt only
 when a source file or an option changes. The build keeps the design hidden
 from VPI, so the bench can only see the wrapper's ports. The other workers
 wait while the first one builds, so the build uses every core. On eight
-cores the build takes about half a minute and the 30 cases a little under
-two minutes more. Each case runs in its own folder under
+cores the build takes about half a minute, and with two workers the 38
+cases take about four minutes more. Each case runs in its own folder under
 ``build/vtop/runs``. Set ``TOP_DEBUG=1`` to log the transfers and
 observation events of every cycle.
 
@@ -82,10 +84,25 @@ history at once and returns the loop and return-stack restore, which
 changes the flop-held state at once and returns the memory writes, which
 ``apply`` makes.
 
+``lookup`` takes the block's enables (``Enables``, as ``ctrl_en_t`` holds
+them), and the entry keeps them in its meta until it commits, so its
+speculation, its redirect and its training follow the table of disabled
+parts in :doc:`interface`. ``flush`` sweeps every table that a table flush
+sweeps. ``commit_entry`` with ``train`` clear changes only the committed
+return stack, which is how an entry that entered s0 before a sweep
+started commits when its u2 comes at or after that start. ``counters``
+gives every counter of the Counters table by name (``REDIRECTS0`` to
+``REDIRECTS6`` for ``REDIRECTS[k]``) as the count of events since reset,
+without ``FREEZE`` or ``CLEAR``. Overrides and dropped transfers depend on
+timing that the model does not know, so the bench reports them through
+``note_override``, ``drop_redirect`` and ``drop_commit``.
+
 The scoreboard makes these calls in the order the trace gives. Within one
 cycle it runs, in this order: the restore of a redirect taken in the
 cycle before, ``speculate`` for the block in s2, ``lookup`` for the block
-in s1, and the training of the commit in u2.
+in s1, and the training of the commit in u2. A table flush is applied
+last, in the first cycle of its sweep, so the blocks that entered s0
+before the sweep have read every table as it was.
 
 .. list-table::
    :header-rows: 1
@@ -128,12 +145,17 @@ Testbench
      - ``dv/tests/top/top_backend.py``
      - Walks each fetched block along the true path, sends redirects and
        replays after random delays, commits in order
+   * - Register requester
+     - ``dv/tests/top/top_apb.py``
+     - APB reads and writes that any test can queue, driven by the harness
+       in every cycle
    * - Cycle checks
      - ``dv/tests/top/top_bench.py``
-     - Pointer tracking, the rules below and the target measurements
+     - Pointer tracking, the rules below, the target measurements, and the
+       enables, table flushes and counters as the register writes set them
    * - Scoreboard
      - ``dv/tests/top/top_scoreboard.py``
-     - The model, ordered by the trace, and the table-event totals
+     - The model, ordered by the trace, and the events it expects
    * - Programs
      - ``dv/tests/top/top_program.py``
      - Program format, true-path execution and the random program writer
@@ -158,9 +180,14 @@ The following are checked in every cycle:
   request, flush, observation event or table event comes before the
   start.
 - s0 fires in every cycle in which two entries are free, or one for the
-  first block after a redirect, and never otherwise. Free entries are
-  counted from the pointers at the start of the cycle. Cycles with a
-  redirect or an override are exempt, because their s0 block is squashed.
+  first block after a redirect, and no table flush sweep runs, and never
+  otherwise. Free entries are counted from the pointers at the start of
+  the cycle. Cycles with a redirect or an override are exempt, because
+  their s0 block is squashed.
+- A ``CMD.FLUSH`` write whose access phase is in cycle *W* starts a sweep
+  that ``sweep_busy`` shows from *W* + 2 for exactly 512 cycles, unless
+  ``sweep_busy`` is high in *W*, and no sweep runs after the
+  initialization otherwise. The redirect and commit ports stay ready.
 - s0 reserves the next entry in order. Every block that fired s0 and was
   not squashed writes s3 three cycles later with the same index, and no
   other block does.
@@ -170,25 +197,35 @@ The following are checked in every cycle:
   offset, kind and direction.
 - Each s3 record's observed state equals the model's: the folded
   histories of all six tables, the return-stack top read in s1 when the
-  stack is not empty, and which slots took the loop prediction. The folds
+  stack is not empty and the block has it enabled, and which slots took
+  the loop prediction. The folds
   of the first block after a redirect check the history restore.
 - In the s1 cycle of the first block after a start or a redirect, the
   return-stack count and top on ``trace`` equal the model's correct-path
   stack. In every other cycle that takes no redirect they equal the
   model's stack after the updates of the cycle.
-- Each table event pulses exactly where the model expects it: the TAGE
-  events in the u2 cycle of the commit that raised them, ``loop_alloc`` in
-  its u3 cycle, and ``ras_underflow`` in the s2 cycle of a block whose
-  final prediction pops an empty stack.
+- Every count of ``trace.events`` equals the expected count in every
+  cycle. ``block``, ``loop_override`` (the slots that took the loop
+  prediction) and ``ras_underflow`` (a final prediction that popped an
+  empty stack in s2) come in the s3 cycle of every block written.
+  ``btb_alloc``, ``tage_alloc``, ``tage_alloc_fail`` (one per slot) and
+  ``tage_useful_reset`` come in the u2 cycle of the commit that raised
+  them, and ``loop_alloc`` (one per slot) in its u3 cycle. These come from
+  the model. The bench takes the others from the ports: ``redirect[k]`` in
+  every cycle that takes a redirect, ``commit`` in every cycle that takes a
+  commit, dropped ones included, and ``guess_override`` with every
+  ``s2_override``.
 - Every request presented, taken or not, is for the next entry in queue
   order and comes from a block past s0. The last request of an entry
   before it is redirected or committed equals the entry's final
   prediction.
 - The micro-BTB guess of a block, seen in a request presented before its
   s2, is either the fall-through or the last final block of the same
-  start PC written in s3 before the block's s0. A block is overridden
-  only when some such guess differs from its final block, and a block
-  whose final block is neither of them is always overridden.
+  start PC written in s3 before the block's s0, by a block with the
+  micro-BTB on and not before the start of a sweep since. A block with the
+  micro-BTB off guesses the fall-through. A block is overridden only when
+  some such guess differs from its final block, and a block whose final
+  block is neither of them is always overridden.
 - A flush comes in the cycle after each override and each redirect that
   voids its entry or frees a younger one, with the right index, and at no
   other time.
@@ -199,12 +236,21 @@ The following are checked in every cycle:
   port with its index in the same cycle.
 - The corrected request of a redirect is valid two cycles after it when
   fetch had taken every older request, and two cycles after the freeing
-  commit when the redirect had to wait.
+  commit when the redirect had to wait. A corrected block that waits for
+  the end of a sweep makes its request in the second cycle after the
+  sweep, and its figure is left out of the targets.
 
-A commit raises a TAGE event when some slot allocated, found no
-candidate, or brought the failed-allocation counter to 255, and
-``loop_alloc`` when it allocated a loop entry. Each test prints the totals
-of every event, from the model and from the design.
+The bench applies every ``CTRL`` write from the cycle after its access
+phase and gives each block the enables of the cycle in which it fires s0.
+An entry trains unless it fired s0 before the start *S* of a sweep and its
+u2 comes at or after *S*. The bench keeps every counter as the register
+holds it, from the expected events less the dropped transfers, with
+``FREEZE`` taken in the cycle of each event and ``CLEAR`` in the cycle of
+its write, so that a register test can compare a counter read
+with ``Bench.counter_value`` for the read's setup cycle. At the end of a
+test the totals of the expected events must equal the model's
+``counters()``, and each test prints the totals of every event, from the
+model and from the design.
 
 Programs
 --------
@@ -292,6 +338,20 @@ branches labelled ``A`` and ``B``.
      - A full BTB set, a stale way invalidated by an alias and held
        commits, so that a push drops an allocation record past an empty
        position of the buffer
+   * - ``two_slot_alloc``
+     - A loop branch and a random branch in one block, with random
+       branches in the loop body, so that commits often find both slots
+       mispredicted by TAGE
+   * - ``loop_two_alloc``
+     - Eight copies of a loop that exits early once, whose commit is held
+       so that the next exit reads the loop entry before that commit
+       invalidates it, with a slot-1 branch taken for the first time as a
+       slot at that exit, so both slots allocate in the loop predictor
+   * - ``useful_reset``
+     - Three pushers and an owner or a victim in every 77-bit round, on
+       blocks that share every TAGE index, with copies of each taken bit
+       that cancel in the folds of T1 to T5, so that every victim round
+       fails to allocate in T6
 
 Random programs are written from a seed. They mix straight code, skips,
 if-else, nested loops, correlated triples, leaf calls, recursion up to 40
@@ -340,11 +400,197 @@ Tests
      - No backpressure, short commit delays, and the target figures
    * - ``register_port``
      - ``tight_loop``
-     - Every APB read and write completes with an error and zero data
+     - A read, a write and a read-back of ``ID``, ``CTRL``, ``ERR`` and an
+       unmapped address under traffic, with the response of the register map
+   * - ``enables``
+     - Random programs 31 to 33, ``loop_noisy`` and ``return_stack``
+     - Each part turned off four times at random points under traffic, once
+       for a few cycles, with the windows of the parts overlapping at random
+   * - ``table_flush``
+     - Random programs 34 and 35 and ``nested_loops``
+     - A flush with commits flowing through the sweep, flushes with the
+       queue full whose commits are held past the sweep and whose
+       redirects are held into it, and a second flush written during a
+       sweep
 
 A test fails on the first check that fails, on a failed assertion of a
 bound checker, when a cover point that it needs was not hit, when no block
 was committed, or when no commit comes for 4,000 cycles.
+
+Memory reads, slot counts and the useful-counter reset
+------------------------------------------------------
+
+These tests run from ``dv/tests/test_top_review.py`` on the build of
+``test_top.py``::
+
+    python3 -m pytest -n 2 dv/tests/test_top_review.py
+
+The wrapper brings in ``dv/tb/dbp_tb_ram_reads.sv``, which is bound into
+every ``dbp_ram_1r1w``. When the simulator is given
+``+ram_read_log=FILE``, each memory lists itself in the file, with its
+depth and width, and appends a line for every read with the time of the
+clock edge that takes it. The tests find the BTB ways, the bimodal base
+and the TAGE tables by the unit instance in each memory's path, and give
+each read to the cycle that the edge closes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - What it checks
+   * - ``read_gating``
+     - Random program 41, 12,000 cycles
+     - Fetch is held off twice for 1,500 cycles, so that the queue fills
+       and nothing commits. Every prediction memory is read in exactly
+       the cycles in which s0 has room, counted from the pointers at the
+       start of the cycle, cycles whose block a redirect or an override
+       squashes included. No memory is read while the queue is full,
+       during a sweep or before the start.
+   * - ``tage_off_reads``
+     - Random program 42, 12,000 cycles
+     - ``CTRL.TAGE_EN`` is cleared over the register port for a stretch
+       that holds a full queue. The TAGE memories are read in no cycle
+       with TAGE off, and otherwise as in ``read_gating``.
+   * - ``slot_events``
+     - ``two_slot_alloc`` and ``loop_two_alloc``
+     - Commits whose ``tage_alloc`` or ``loop_alloc`` count is 2, which
+       the bench compares cycle by cycle. At the end the test reads
+       ``TAGE_ALLOCS``, ``TAGE_ALLOC_FAILS``, ``USEFUL_RESETS`` and
+       ``LOOP_ALLOCS`` and compares them with ``Bench.counter_value``.
+   * - ``useful_reset``
+     - ``useful_reset``, at most 60,000 cycles
+     - Runs to the first useful-counter reset and 1,500 cycles past it,
+       with every prediction checked as usual, then reads the same
+       counters. The reset must come with 8 or more entries live and a
+       redirect within 16 cycles.
+
+The copies in ``useful_reset`` do not cancel at T6's tag width of 13
+bits, so each position of a round has its own T6 tag. The owner and the
+victim run in the same position of their rounds, so they read one T6 row
+with tags that differ only in PC bit 30. The reset comes after about
+48,000 cycles, because each failed allocation needs a victim round of 77
+history bits. With ``-n 2`` the five cases take about a minute and a
+half, of which ``useful_reset`` takes about 45 seconds.
+
+Register tests
+--------------
+
+The register tests in ``dv/tests/top/top_regs.py`` run on the same
+testbench, with an APB requester (``dv/tests/top/top_apb.py``) that queues
+reads and writes and runs each in one setup and one access cycle. A
+register model in the test follows :doc:`interface` cycle by cycle. It
+answers every read from the state of the setup cycle and applies every
+write at the end of the access cycle, and every read and every
+``apb_pslverr_o`` is compared with it. The model sees the counters whose
+events show at the ports (``BLOCKS`` from the s3 writes, ``REDIRECTS[k]``,
+``COMMITS`` and the two error counters from the transfers that the bench
+takes or drops), applies ``FREEZE`` and ``CLEAR``, and takes the other
+counters from the bench, which counts them from the events that it checks
+against the reference model. Where both count a counter, they must agree.
+Before the start every counter is known to be zero. ``apb_pready_o`` is
+checked in every cycle: low from the cycle in which ``rst_ni`` falls to the
+cycle after the one in which it rises, and high in every other cycle, and
+``apb_prdata_o`` must be zero in every cycle that is not the access phase
+of a read.
+
+Run them with::
+
+    python3 -m pytest -n 2 dv/tests/test_top_regs.py
+
+The same file also compares the offsets, fields, reset values and counter
+numbers of ``include/dbp_regs.h`` with the register map of the tests,
+without a simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - What it checks
+   * - ``register_reset``
+     - Every register read from the first cycle out of reset, the start
+       held back for a few cycles, then traffic
+     - Every reset value, ``STATUS.BUSY`` in the last cycles of the sweep
+       and in the first ready cycle, ``STATUS.RUNNING`` before, in and
+       after the cycle of the start
+   * - ``register_access``
+     - All ones written to every read-only register, CTRL written with
+       walking ones and random values, ERR and CMD written with every
+       field, then traffic with reads
+     - Read-only writes ignored without error, reserved bits zero, CMD
+       reading zero, the index fields of ERR read-only, ``CLEAR``
+   * - ``register_decode``
+     - A read of all 4,096 byte addresses, then all ones written to every
+       unmapped or unaligned one
+     - ``apb_pslverr_o`` and zero data exactly where the address is not
+       mapped or not aligned, and no register changed by a refused write
+   * - ``error_capture``
+     - Dropped commits before the start, then dropped redirects and
+       commits injected in chosen cycles with the backend held, then at
+       random under traffic with random ERR writes
+     - Each bit set in the cycle after its error and not before, the first
+       index kept, and an error in the cycle before, of and after its
+       clearing write, on each port and on both at once
+   * - ``counter_control``
+     - Traffic with ``CNT_LO`` and ``CNT_HI`` pairs, ``FREEZE`` turned on
+       and off and ``CLEAR`` written at random
+     - Every counter read against the model of the setup cycle, events in
+       the cycle of a ``FREEZE`` change or ``CLEAR`` counted or lost as
+       specified
+   * - ``counters_model``
+     - Random program 34 and ``alloc_fail``, with dropped redirects and
+       commits and a dropped commit in the first ready cycle, then the
+       backend held until nothing moves
+     - All 19 counters, both halves, against the reference model's counts,
+       with the loop, return-stack or failed-allocation counters required
+       to count
+   * - ``flush_status``
+     - Three table flushes under traffic, each with a second flush written
+       during its sweep
+     - ``STATUS.BUSY`` on both sides of the first and last sweep cycle
+
+A test reports every register check that fails, with its cycle, and fails
+at the end. ``error_capture`` needs an error in the cycle of a clearing
+write, and ``counter_control`` needs an event in the cycle of a ``FREEZE``
+change and of a ``CLEAR``.
+
+Reset tests
+-----------
+
+The reset tests in ``dv/tests/top/top_reset.py`` assert reset at a random
+point of a cycle, hold it for up to four cycles and release it. The bench
+drops the state of its fetch unit and backend models when reset is
+asserted. After every release the test makes an access on each port in the
+first cycle that it can be taken:
+
+- an APB read set up in the second cycle after ``rst_ni`` rises, followed
+  by a read of every register, which must hold its reset value,
+- the start redirect and an illegal commit together in the first ready
+  cycle, 514 cycles after the release, where the commit must be dropped and
+  recorded in ``ERR`` and ``COMMIT_ERRORS``,
+- the first fetch request, taken in the cycle in which it becomes valid,
+  two cycles after the start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Resets
+   * - ``reset_first_access``
+     - Four resets in mid-traffic, with ``FREEZE`` set beforehand and, in
+       every second one, an APB write in its access phase
+   * - ``reset_in_sweep``
+     - A reset in the middle of the sweep with CTRL cleared, one before the
+       start with the enables off and an error recorded, and one with the
+       first blocks after the start in flight
+
+The bench checks in every cycle of reset and of the sweep that no request,
+flush or table event is valid and that both ready signals are low. The
+tests also drive the ports that are not ready: the start redirect is valid
+through the whole sweep, commits are driven in its last four cycles and
+must raise no error, and in every second reset an APB read is set up while
+reset is asserted and must not complete before it is dropped.
 
 Targets
 -------
@@ -383,10 +629,166 @@ loop predictor with a gshare of 2^16 two-bit counters under the same
 harness and fails when the TAGE path does not give at least 25% fewer
 conditional mispredictions over all workloads. ``make accuracy-loop``
 reports the same front end with and without the loop predictor on the
-nested-loop workloads, with no target. On the RTL, ``test_top_accuracy``
-runs the nested-loop stream through the top-level testbench and reports
-its conditional mispredictions per 1,000 committed instructions. It fails
-when nothing commits or the loop predictor never overrides.
+nested-loop workloads, with no target.
+
+In ``make test``, ``test_top_accuracy`` runs the nested-loop stream through
+the top-level testbench and reports its conditional mispredictions per
+1,000 committed instructions. It fails when nothing commits or the loop
+predictor never overrides. It also runs the committed ``tree`` trace (see
+below), so that compiled code is checked against the model without the
+cross compiler.
+
+Short traces on the RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make accuracy-rtl`` (``dv/accuracy/rtl.py``) measures the design
+itself. It takes the first
+50,000 instructions of each workload of ``make accuracy``, plus the 1,040
+that the backend may walk past the oldest live entry, and runs them
+through the top-level testbench with every check on until the 50,000 have
+committed. The fetch model is always ready, there are no replays or
+confirming redirects, and the backend redirects 0 to 4 cycles and commits
+0 to 10 cycles after it has walked a block. A conditional misprediction is
+a redirect of kind ``CfiCond`` at an offset where the entry's final
+prediction holds a conditional slot with the other direction. It counts
+once its instruction has committed, and the figures are per 1,000
+committed conditional branches.
+
+A gshare cannot run on the design, so the script runs it on the model's
+front end over the same committed instructions with the design's training
+delay. The testbench measures the delay of each committed block as the
+number of blocks that fired s0 from the block itself up to the cycle of
+its u3 write, because those blocks predicted without its training. The
+front end draws each block's delay from that distribution, and its
+redirects take no time, so the first blocks of a corrected path also
+predict before the mispredicted block trains, as on the design. The
+model's own TAGE path runs in the same harness beside gshare, which shows
+how closely the harness follows the design.
+
+Each trace runs with ``CTRL.LOOP_EN`` = 0, so that the design's TAGE path
+is compared with gshare as in ``make accuracy``. The testbench writes
+``CTRL`` over the register port during the sweep after reset, reads it
+back before the start redirect, and fails if a slot takes the loop
+prediction while the enable is clear. The nested-loop workloads
+(``loops``, ``matrix`` and ``acc_nested_loops``) also run with
+``LOOP_EN`` = 1 for the loop predictor's effect. The script takes these
+options:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--reset-enables``
+     - Runs each trace once with ``CTRL`` as after reset (loop predictor
+       on) and writes no register
+   * - ``--instructions COUNT``
+     - Committed instructions per trace, 50,000 by default
+   * - ``--only NAME ...``
+     - Workloads to run, by the names of ``make accuracy``
+   * - ``--jobs COUNT``
+     - Design runs in parallel, two by default
+
+Like ``make accuracy``, the target needs ``gcc-riscv64-unknown-elf`` and
+``qemu-user``, so it is not part of CI. It takes about six minutes with
+two runs in parallel, and each run takes 20 to 85 seconds. The
+requirement's target is judged by ``make accuracy`` on long traces, so
+``make accuracy-rtl`` sets no target. It fails only when a design run
+fails a check.
+
+The figures below come from ``make accuracy-rtl`` over 500,044 committed
+instructions and 116,815 conditional branches, in conditional direction
+mispredictions per 1,000 conditional branches.
+
+.. list-table:: TAGE path on the RTL against gshare, ``LOOP_EN`` = 0
+   :header-rows: 1
+
+   * - Workloads
+     - RTL
+     - gshare
+     - Reduction
+     - Model TAGE path, same harness
+   * - RISC-V programs
+     - 108.66
+     - 177.19
+     - 38.7%
+     - 106.49
+   * - Synthetic streams
+     - 93.47
+     - 172.97
+     - 46.0%
+     - 93.22
+   * - All workloads
+     - 100.52
+     - 174.93
+     - 42.5%
+     - 99.37
+
+.. list-table:: Loop predictor on the RTL, nested-loop workloads
+   :header-rows: 1
+
+   * - Workload
+     - ``LOOP_EN`` = 1
+     - ``LOOP_EN`` = 0
+     - Change
+   * - ``loops``
+     - 13.56
+     - 15.87
+     - −14.5%
+   * - ``matrix``
+     - 2.96
+     - 3.65
+     - −19.0%
+   * - ``acc_nested_loops``
+     - 8.32
+     - 15.27
+     - −45.5%
+   * - All three
+     - 8.95
+     - 13.81
+     - −35.2%
+
+Short traces start from cold tables, so the rates are far above those of
+``make accuracy``. The reduction against gshare is also larger than on long
+traces. Part of the difference is the harness, in which the first blocks of
+a corrected path predict before the mispredicted block trains, and gshare
+suffers more from that on tight loops. Overlapping reads of one counter all write back the
+value they read plus or minus one, so on ``matrix`` the gshare
+mispredictions triple once the delay exceeds four blocks.
+
+Committed traces
+~~~~~~~~~~~~~~~~
+
+The short traces of the RISC-V programs are kept in
+``dv/tests/cases/traces``, about 12 kB in all. They were written by the
+command below, which you should rerun after a program changes. Each file
+names the command and the versions of the compiler and emulator in its
+comments. ::
+
+    python3 dv/accuracy/rtl.py --write-traces dv/tests/cases/traces
+
+A trace is gzip-compressed text with one record per line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Meaning
+   * - ``dbp-trace 1``
+     - First line, the format
+   * - ``# TEXT``
+     - Comment
+   * - ``name NAME``, ``instructions COUNT``
+     - Workload and number of instructions
+   * - ``i ADDRESS SIZE KIND``
+     - One instruction, with its byte address in hexadecimal, its size in
+       bytes and its ``CfiKind`` value
+   * - ``r ADDRESS COUNT``
+     - COUNT instructions executed in sequence from ADDRESS. Every run but
+       the last ends with a taken instruction whose next PC is the address
+       of the following run.
+   * - ``e ADDRESS TAKEN``
+     - Next PC and direction of the last instruction
 
 Cover points
 ------------
@@ -452,6 +854,12 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
        counter was wrong
    * - ``tage_alloc``, ``tage_alloc_fail``, ``tage_useful_reset``
      - Commits with each TAGE allocation outcome
+   * - ``tage_alloc_both_slots``, ``tage_alloc_fail_both_slots``,
+       ``loop_alloc_both_slots``
+     - A commit that allocates, or fails to allocate, for both slots
+   * - ``useful_reset_near_redirect``, ``useful_reset_blocks_in_flight``
+     - A useful-counter reset within 16 cycles of a redirect, and one with
+       8 or more entries live
    * - ``fold_zero_at_one_width``
      - A block whose history of 30 or more bits, with 8 or more ones,
        folds to zero at one width of a table and not at another
@@ -477,17 +885,174 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``guess_seen``, ``override_after_hit``, ``override_after_miss``
      - A micro-BTB guess is seen in a request, and an override follows a
        learned guess or the fall-through
+   * - ``ubtb_off_block``, ``tage_off_block``, ``loop_off_block``,
+       ``ras_off_block``
+     - A block written with that part off
+   * - ``ubtb_on_again``, ``tage_on_again``, ``loop_on_again``,
+       ``ras_on_again``
+     - A block with the part on whose predecessor in s0 had it off
+   * - ``ubtb_off_override``, ``ubtb_off_hit_masked``
+     - A block with the micro-BTB off that was overridden, and one whose
+       final block the micro-BTB had learned
+   * - ``tage_provider_masked``, ``loop_override_masked``,
+       ``ras_top_masked``
+     - A block with the part off that a tagged provider, a confident loop
+       entry or the stack top would have predicted
+   * - ``tage_off_commit_trains_base``, ``loop_off_commit``,
+       ``ras_off_commit``
+     - A commit with the part off of an entry with a confirmed conditional
+       slot, or with a taken call, return or pop-then-push
+   * - ``redirect_across_enable_change``
+     - A redirect that squashes blocks whose enables differ from those of
+       its entry
+   * - ``flush``, ``flush_queue_full``, ``flush_blocks_in_flight``
+     - A sweep starts, with 63 or 64 entries live, and with blocks past s0
+       that have not written s3
+   * - ``flush_block_finishes_in_sweep``, ``flush_resumed``
+     - A block that entered s0 before the sweep writes s3 during it, and s0
+       fires in the first cycle after a sweep
+   * - ``flush_redirect_in_sweep``, ``flush_ignored_busy``
+     - A redirect taken during a sweep, and a flush written while one runs
+   * - ``flush_commit_in_sweep``, ``flush_commit_after_sweep``,
+       ``flush_commit_untrained``
+     - A commit of an entry predicted before the last sweep, taken during
+       it or after it, and a commit that does not train
+
+Coverage
+--------
+
+``make coverage`` runs every test under ``dv/tests`` on simulators built
+with Verilator's line coverage, merges the counts of all runs with
+``verilator_coverage`` and prints the line and branch coverage of
+``rtl/`` for each unit and for the block, followed by the counts of the
+cover points above. The builds and runs go to ``build/cov``, apart from
+the plain builds. ``build/cov/report`` holds the merged counts, the full
+report with every point that was never reached, and annotated sources.
+Set ``DBP_COVERAGE=1`` to get the same builds from a ``pytest`` run of
+your own.
+
+Only points whose source file is in ``rtl/`` count, so the bound
+checkers, the wrapper and the macro models stay out although they sit in
+the design's hierarchy. The counts of one source position are summed over
+every instance, parameter set and test. A branch is one arm of a
+decision:
+
+- each arm of an ``if``, including the ``else`` that is left out
+- each arm of an ``if`` and ``else if`` chain
+- each case item, ``default`` included
+- each side of a ``?:`` in a procedural or continuous assignment
+
+A line is a source line inside a procedural block, a function or a
+branch arm, and it is covered when a point that holds it was reached.
+Continuous assignments without ``?:`` and declarations carry no point,
+so they are not counted. The builds read ``dv/coverage/package.vlt``,
+which keeps the scope of ``dbp_pkg``, because Verilator drops the points
+of package functions along with an unused package scope. A package
+function counts every call, the calls from the checkers included.
+
+Note that Verilator places the count of an ``if`` arm or case item after
+its last statement. An arm of a function that ends in ``return`` is
+therefore never counted and shows up as a hole. A function whose only
+``return`` is its last statement is counted in full.
+
+The target fails when either block figure is below 90%, when a cover
+point of the table above was not hit by any top-level run, when a test
+failed or was skipped, when a file in ``rtl/`` has no point, or when an
+exclusion no longer holds. ``redirect_kind_*`` stands for all seven
+kinds and ``slot_kind_*`` for every kind but ``CfiNone``. Exclusions are
+kept in ``dv/coverage/exclusions.csv``, one point a row, with the text
+that its line must still hold and the reason that no test can reach it.
+An excluded point that a test reaches fails the target.
+
+The last run in which every test passed, on the design without the
+register unit, printed the figures below. All 190 tests passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``dbp_bim``
+     - 50 of 51
+     - 19 of 20
+   * - ``dbp_btb``
+     - 199 of 199
+     - 65 of 66
+   * - ``dbp_ftq``
+     - 137 of 137
+     - 71 of 71
+   * - ``dbp_hist``
+     - 77 of 77
+     - 32 of 32
+   * - ``dbp_hist_fold``
+     - 52 of 55
+     - 5 of 8
+   * - ``dbp_hist_window``
+     - 1 of 1
+     - 2 of 2
+   * - ``dbp_loop``
+     - 122 of 124
+     - 25 of 27
+   * - ``dbp_loop_train``
+     - 146 of 146
+     - 40 of 40
+   * - ``dbp_pkg``
+     - 18 of 24
+     - 0 of 6
+   * - ``dbp_pred``
+     - 172 of 172
+     - 44 of 44
+   * - ``dbp_ram_1r1w``
+     - 10 of 10
+     - 6 of 6
+   * - ``dbp_ras``
+     - 194 of 198
+     - 101 of 105
+   * - ``dbp_rst_sync``
+     - 5 of 5
+     - 2 of 2
+   * - ``dbp_sweep``
+     - 10 of 10
+     - 6 of 6
+   * - ``dbp_tage``
+     - 77 of 77
+     - 16 of 18
+   * - ``dbp_tage_train``
+     - 194 of 205
+     - 57 of 65
+   * - ``dbp_top``
+     - 18 of 18
+     - none
+   * - ``dbp_ubtb``
+     - 46 of 46
+     - 18 of 18
+   * - Block
+     - 1,528 of 1,555 (98.3%)
+     - 509 of 536 (95.0%)
+
+Of the 27 points never reached, 22 are function arms that end in
+``return`` (``ctr_step``, ``useful_step``, ``alt_use_step`` and
+``useful_next`` of ``dbp_tage_train``, ``ctr_step`` of ``dbp_bim``,
+``count_step`` of ``dbp_loop``, ``fold_shift`` of ``dbp_hist_fold``,
+``cfi_op`` of ``dbp_ras`` and ``tage_hist_len`` of ``dbp_pkg``). Three
+are the hold arms of the BTB and TAGE lookup registers, whose read enable
+was tied high in that design. The other two were not reached by any
+test: the saturation of a speculative loop count at 1,023 (``count_inc``
+in ``dbp_loop``) and a useful-counter reset raised by slot 1 of a commit
+(``dbp_tage_train``). The run failed on one cover point,
+``tage_useful_reset``, which no top-level test reached. With the register
+unit in the block, the top-level tests do not pass yet, so no full
+figures are given for it.
 
 What is not checked
 -------------------
 
-- The useful-counter reset at the top level. ``alloc_fail`` makes
-  allocations fail during a stream of mispredictions, but the best program
-  found needs far more than a run's length to fail 255 times, so no test
-  reaches the reset. The TAGE unit testbench drives it.
 - The return-stack top on ``trace`` while the count is zero, and its top
   and count in a cycle that takes a redirect.
-- Registers other than the error response of the register port.
+- The carry from bit 31 into bit 32 of a counter. No run comes near 2^32
+  events, so ``CNT_HI`` reads zero in every test and the pair is checked
+  for tearing only in its low half.
 
 Readings of the specification
 -----------------------------
@@ -519,14 +1084,14 @@ below.
 - A redirect's loop restore applies the direction of a slot at the
   redirect offset only when the redirect's kind is ``CfiCond``, as the
   history restore does.
-
-Not yet tested
---------------
-
-The register unit is not built, so the following wait for it: every
-register field's reset value and access, PSLVERR on unmapped addresses,
-the event counters against the model's event counts, enable changes in
-mid-stream, and a table flush under traffic with live entries, which must
-keep every entry live, suppress the training of the entries predicted
-before the flush and resume from the held next PC. The top-level tests do
-not reach a useful-counter reset, which the TAGE unit testbench covers.
+- ``STATUS.RUNNING`` reads 0 in the cycle in which the start is taken and
+  1 from the next cycle, as an error bit does.
+- ``STATUS.BUSY`` reads 0 in the cycle between a ``FLUSH`` write and its
+  sweep.
+- ``loop_override`` counts every slot whose ``loop_used`` bit is set, a
+  slot after the taken slot included.
+- A redirect of a block with the loop predictor off restores the
+  speculative counts from the block's snapshot and applies no outcome.
+- A table flush clears the speculative loop counts with the entries, as
+  the initialization sweep does. No memory write of a commit survives the
+  sweep, including one in the sweep's first cycle.
