@@ -6,7 +6,7 @@ taken part in it and worked concrete cases through it. A second review of
 the plan added cases S1 to S4. Row A1 records a later change of a training
 rule, found by the accuracy study. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none), and the test or
-run that covers it. A row whose unit is not built yet says so.
+run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -129,7 +129,10 @@ run that covers it. A row whose unit is not built yet says so.
        keeps every entry live for redirect and commit, suppresses the
        training of entries predicted before it, and resumes prediction
        from the held next PC.
-     - Register unit not built yet
+     - ``table_flush-random34-701``, ``table_flush-random35-702``,
+       ``table_flush-nested_loops-703``; ``test_top_regs``
+       ``flush_status``; ``test_tage`` and ``test_loop_unit``
+       ``test_table_flush``
    * - S4
      - After a redirect the corrected blocks shift up to six history bits
        before the restored head pointer can read the buffer, while the
