@@ -556,7 +556,7 @@ Writing ``CMD.FLUSH`` reruns the initialization sweep over every table:
 the main BTB with its replacement state and recent-allocation buffer, the
 micro-BTB, the bimodal base, the tagged tables with their useful counters,
 the alternate-use counter and the failed-allocation counter, and the loop
-predictor's entries. The allocation LFSR, the global history and the
+predictor's entries with their speculative counts. The allocation LFSR, the global history and the
 return stack are left alone. For a write whose access phase is in cycle
 *W*, the sweep runs from cycle *S* = *W* + 2 for 512 cycles, and
 ``STATUS.BUSY`` reads 1 from *S* until the sweep ends.
@@ -622,7 +622,7 @@ cycle *W* and earlier that are not yet counted are lost.
    * - 14
      - ``LOOP_OVERRIDES``
      - Slots of blocks written in s3 whose direction came from the loop
-       predictor
+       predictor, slot 1 included when slot 0 is taken
    * - 15
      - ``LOOP_ALLOCS``
      - Loop entries allocated, one per slot
