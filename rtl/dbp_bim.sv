@@ -28,10 +28,13 @@ module dbp_bim
 
   // Move a counter one step towards the outcome
   function automatic bim_ctr_t ctr_step(bim_ctr_t ctr, logic taken);
+    bim_ctr_t result;
     if (taken) begin
-      return (ctr == CtrMax) ? ctr : ctr + bim_ctr_t'(1);
+      result = (ctr == CtrMax) ? ctr : ctr + bim_ctr_t'(1);
+    end else begin
+      result = (ctr == CtrMin) ? ctr : ctr - bim_ctr_t'(1);
     end
-    return (ctr == CtrMin) ? ctr : ctr - bim_ctr_t'(1);
+    return result;
   endfunction
 
   logic lookup_en;

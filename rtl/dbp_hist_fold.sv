@@ -112,13 +112,15 @@ module dbp_hist_fold
                                              step_bits_t outgoing);
     table_fold_t first;
     table_fold_t second;
+    table_fold_t result;
     first  = fold_step(fold, bits.bits[0], outgoing[0]);
     second = fold_step(first, bits.bits[1], outgoing[1]);
     case (bits.count)
-      2'd0: return fold;
-      2'd1: return first;
-      default: return second;
+      2'd0: result = fold;
+      2'd1: result = first;
+      default: result = second;
     endcase
+    return result;
   endfunction
 
   table_fold_t restored;

@@ -67,10 +67,13 @@ module dbp_loop
   // A loop-direction outcome counts up and an exit clears
   function automatic loop_count_t count_step(loop_count_t count, loop_count_t inc, logic apply,
                                              logic loop_dir);
+    loop_count_t result;
     if (!apply) begin
-      return count;
+      result = count;
+    end else begin
+      result = loop_dir ? inc : '0;
     end
-    return loop_dir ? inc : '0;
+    return result;
   endfunction
 
   // Entry table, held by training

@@ -92,14 +92,16 @@ package dbp_pkg;
 
   // History length of tagged table i, counted from 0 for T1
   function automatic int unsigned tage_hist_len(int unsigned table_idx);
+    int unsigned length;
     case (table_idx)
-      0: return 4;
-      1: return 11;
-      2: return 30;
-      3: return 84;
-      4: return 232;
-      default: return 640;
+      0: length = 4;
+      1: length = 11;
+      2: length = 30;
+      3: length = 84;
+      4: length = 232;
+      default: length = 640;
     endcase
+    return length;
   endfunction
 
   // Tag width of tagged table i, counted from 0 for T1

@@ -149,6 +149,48 @@ async def test_count_overflow(dut):
 
 
 @cocotb.test()
+async def test_spec_count_saturates(dut):
+    """The speculative count holds at 1,023 under more loop-direction predictions, in s2 and in a
+    restore from a checkpoint taken at the limit, and the next exit clears it."""
+    harness, rng = await start(dut, 59)
+    start_pc = rng.randrange(1 << 33) << 4
+    slot = BtbSlot(True, 6, CFI_COND, rng.randrange(1 << 38), 2)
+    commit = Update(idx=0, cond_mask=1 << 6, cfi_valid=False, cfi_offset=0, cfi_kind=0, cfi_target=0,
+                    end_offset=15, start_pc=start_pc, btb_slots=(slot, BtbSlot()),
+                    tage_taken=(True, False), used=(False, False), loop_taken=(False, False))
+
+    # An exit that TAGE missed allocates with the loop direction taken
+    await harness.cycle(CycleInputs(commit=commit))
+    await harness.cycle(CycleInputs())
+    entry = harness.model.find(loop_tag(branch_pc(start_pc, 6)))
+    assert entry is not None and harness.model.entries[entry].direction, "no entry allocated"
+
+    # Count past the limit with one taken prediction per cycle
+    lookup = Lookup(start_pc, (slot, BtbSlot()))
+    taken = Final((True, False), (True, False))
+    await harness.cycle(CycleInputs(s1=lookup))
+    for count in range(COUNT_MAX + 16):
+        await harness.cycle(CycleInputs(s1=lookup, s2=taken))
+        if count % 256 == 0:
+            harness.log(f"taken prediction {count}, speculative count {harness.model.entries[entry].spec}")
+    await harness.cycle(CycleInputs(s2=taken))
+    assert harness.model.entries[entry].spec == COUNT_MAX, "speculative count did not reach its limit"
+
+    # Snapshot the saturated count into checkpoint row 9 and restore it with a taken outcome
+    await harness.cycle(CycleInputs(s3_idx=9))
+    await harness.cycle(CycleInputs(restore=Restore(9, 6, CFI_COND, True, False)))
+    await harness.cycle(CycleInputs())
+    assert harness.cover["restore_applied_slots"] == 1, "the restore did not apply the slot"
+    assert harness.model.entries[entry].spec == COUNT_MAX, "restored count left its limit"
+
+    # An exit clears the count
+    await harness.cycle(CycleInputs(s1=lookup))
+    await harness.cycle(CycleInputs(s2=Final((True, False), (False, False))))
+    assert harness.model.entries[entry].spec == 0, "exit did not clear the count"
+    await harness.cycle(CycleInputs())
+
+
+@cocotb.test()
 async def test_restore_meets_alloc(dut):
     """A restore and an allocation of the same entry in one cycle: the allocation wins."""
     harness, rng = await start(dut, 67)

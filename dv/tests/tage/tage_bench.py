@@ -21,6 +21,16 @@ class Mismatch(AssertionError):
     pass
 
 
+class SlotTage(Tage):
+    """The model, also counting which slot raised each useful-counter reset."""
+
+    def _train_slot(self, meta, slot, outcome, writes, events):
+        resets = events["useful_reset"]
+        super()._train_slot(meta, slot, outcome, writes, events)
+        if events["useful_reset"] != resets:
+            self.events[f"useful_reset_slot{slot}"] += 1
+
+
 class HistoryView:
     def __init__(self, bits):
         self.bits = bits
@@ -67,7 +77,7 @@ class TageBench:
         self.stream = stream
         self.latency = latency
         self.commit_rate = commit_rate
-        self.tage = Tage()
+        self.tage = SlotTage()
         self.bim = Bimodal()
         self.history = GlobalHistory()
         self.cycle = 0
@@ -374,7 +384,7 @@ class TageBench:
             "alloc_fail": self.tage.events["alloc_fail"] - model_events["alloc_fail"],
             "useful_reset": bool(events["useful_reset"]),
         }
-        for name in ("alloc_second", "alloc_past_useful"):
+        for name in ("alloc_second", "alloc_past_useful", "useful_reset_slot0", "useful_reset_slot1"):
             self.cover[name] += self.tage.events[name] - model_events[name]
         for name, value in self.events.items():
             if value:

@@ -364,6 +364,39 @@ class ContextStream(Stream):
         return seen
 
 
+class SecondSlotStream(Stream):
+    """Aliasing two-slot blocks whose first branch falls through as the base predicts and whose
+    second branch the base always gets wrong, so that only the second slot allocates and fails.
+
+    Every PC hashes to the same row in every table, as in ContextStream, and each context keeps
+    one fixed direction for its second branch.
+    """
+
+    def __init__(self, rng, count=10):
+        self.rng = rng
+        self.history = rng.getrandbits(700)
+        row_bits = rng.getrandbits(9)
+        self.contexts = []
+        for number in range(count):
+            # PC[8:0] ^ PC[17:9] is fixed, PC[3:0] leaves room for two slots, PC[30:18] differ
+            start = rng.randrange(LAST_OFFSET - 1)
+            high = (rng.getrandbits(5) << 4) | ((row_bits ^ start) & 0xF)
+            pc = (rng.getrandbits(7) << 31) | (number + 1) << 18 | (high << 9) | (high ^ row_bits)
+            first = rng.randrange(start, LAST_OFFSET)
+            second = rng.randrange(first + 1, LAST_OFFSET + 1)
+            slots = (
+                Slot(True, first, CfiKind.COND, False, rng.getrandbits(38), 0),
+                Slot(True, second, CfiKind.COND, True, rng.getrandbits(38), 1),
+            )
+            self.contexts.append((pc, slots, number % 2 == 0))
+
+    def next_block(self, history):
+        pc, slots, second_taken = self.rng.choice(self.contexts)
+        history.restore(self.history)
+        rules = (Fixed(False), Fixed(second_taken))
+        return BlockSpec(pc, slots, rules, bim_taken=(False, not second_taken), label="second slot")
+
+
 class ScriptStream(Stream):
     """A fixed list of blocks, each followed by quiet cycles so that its commit lands first.
 

@@ -10,7 +10,17 @@ from model.defs import CfiKind, Slot
 from model.history import FOLD_BITS, TAGE_TABLES
 from model.tage import S2_BITS
 from tage_bench import CLOCK_NS, SWEEP_ROWS, Mismatch, TageBench
-from tage_streams import EMPTY, Adversary, Bias, ContextStream, PeriodicStream, ProgramStream, ScriptStream, TripleStream
+from tage_streams import (
+    EMPTY,
+    Adversary,
+    Bias,
+    ContextStream,
+    PeriodicStream,
+    ProgramStream,
+    ScriptStream,
+    SecondSlotStream,
+    TripleStream,
+)
 from tage_types import UPDATE_BITS
 
 PERIODIC_TABLE = 2  # T3, whose tag fold of width 10 a TTN pattern cancels
@@ -286,6 +296,26 @@ async def test_useful_reset_in_burst(dut):
     await run(bench, 1500)
     report(dut, bench, "useful reset in a burst")
     require(bench, useful_reset=1, alloc_fail=255, back_to_back_same_row=100)
+
+
+@cocotb.test()
+async def test_useful_reset_second_slot(dut):
+    """Only second slots fail to allocate, so the failed-allocation counter reaches its limit on a
+    slot 1 failure and that slot raises the useful-counter reset."""
+    stream = SecondSlotStream(random.Random(33))
+    bench = await start(dut, 33, stream, latency=(6, 8), commit_rate=1.0)
+    for _ in range(8):
+        await run(bench, 2500, stop=lambda: bench.cover["useful_reset_slot1"] > 0)
+        dut._log.info("after %d cycles: failed-allocation counter %d, %s",
+                      bench.cycle, bench.tage.fail_ctr, bench.summary())
+        if bench.cover["useful_reset_slot1"]:
+            break
+    assert bench.cover["useful_reset_slot1"], "no useful-counter reset raised by slot 1"
+
+    # Keep training after the reset, so that allocations show the cleared counters
+    await run(bench, 1000)
+    report(dut, bench, "useful reset from the second slot")
+    require(bench, useful_reset_slot1=1, alloc_fail=255, alloc=100)
 
 
 @cocotb.test()
