@@ -17,7 +17,7 @@ TEST_JOBS ?= auto
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: ci lint lint-verilator lint-slang test mutants accuracy accuracy-loop clean
+.PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl clean
 
 ci: lint test elab mutants
 
@@ -37,9 +37,35 @@ test:
 	$(PYTHON) -m pytest -q -n $(TEST_JOBS) dv/tests || { status=$$?; \
 	  if [ $$status -eq 5 ]; then echo "test: no tests were collected"; fi; exit $$status; }
 
+# Line and branch coverage of rtl/ over every test, with the cover points of the plan
+COVERAGE_DIR := $(abspath $(BUILD_DIR)/cov)
+
+coverage:
+	@echo "coverage: line and branch coverage of rtl/ over dv/tests"
+	@mkdir -p $(COVERAGE_DIR)
+	find $(COVERAGE_DIR) -name coverage.dat -delete
+	rm -f $(COVERAGE_DIR)/results.xml
+	DBP_COVERAGE=1 DBP_BUILD_ROOT=$(COVERAGE_DIR) $(PYTHON) -m pytest -q -n $(TEST_JOBS) \
+	  -o junit_logging=system-out --junitxml=$(COVERAGE_DIR)/results.xml dv/tests; status=$$?; \
+	  $(PYTHON) dv/coverage/report.py --build $(COVERAGE_DIR) --junit $(COVERAGE_DIR)/results.xml && exit $$status
+
 mutants:
 	@echo "mutants: $(MUTANT_TABLE)"
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS)
+
+# Proofs at small sizes, then the same properties as bound checkers in a
+# top-level simulation
+FORMAL_JOBS ?= 4
+
+formal:
+	@echo "formal: proofs of dv/formal, $(FORMAL_JOBS) at a time"
+	$(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS) --build $(BUILD_DIR)/formal
+	$(MAKE) formal-sim
+
+# Deliberate faults that each assertion must catch, outside CI
+formal-planted:
+	@echo "formal-planted: faults of dv/formal/planted.csv"
+	$(PYTHON) dv/formal/planted.py
 
 # Prediction accuracy of the model on long traces, outside CI
 accuracy:
@@ -50,6 +76,11 @@ accuracy:
 accuracy-loop:
 	@echo "accuracy-loop: TAGE path with and without the loop predictor on the model"
 	$(PYTHON) dv/accuracy/run.py --loop
+
+# Accuracy of the design over short traces against gshare, and its loop predictor, outside CI
+accuracy-rtl:
+	@echo "accuracy-rtl: TAGE path on the RTL against gshare, and the loop predictor on the RTL"
+	$(PYTHON) dv/accuracy/rtl.py
 
 clean:
 	rm -rf $(BUILD_DIR)

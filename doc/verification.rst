@@ -1045,6 +1045,175 @@ in ``dbp_loop``) and a useful-counter reset raised by slot 1 of a commit
 unit in the block, the top-level tests do not pass yet, so no full
 figures are given for it.
 
+Formal
+------
+
+``make formal`` proves the properties that simulation reaches least
+easily, with SymbiYosys on small sizes of the units, and then runs the
+same properties as concurrent assertions of the bound checkers in three
+top-level tests on the team's simulator. The target fails when a proof
+fails, is undecided or runs past four minutes, and when a test fails or
+an assertion fires. The harnesses and ``.sby`` files are in
+``dv/formal``, and ``dv/formal/run.py`` runs every proof and cover task,
+four at a time, into ``build/formal``. Run one with, for example::
+
+    python3 dv/formal/run.py ftq_prove
+
+Each harness instantiates the unit with the sizes below and leaves the
+ports that the rest of the block drives free, apart from the assumptions
+of the next table. The proofs read SystemVerilog through Yosys's
+``read_slang``, which takes only immediate assertions and a clocked
+``assert property`` of one expression, so every property is written a
+second time as concurrent SVA in a bound checker. Assertions named
+``l_`` are lemmas that make the induction close. They state invariants of
+the harness and are not properties of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness
+     - Unit and sizes
+     - Environment
+   * - ``dbp_regs_formal``
+     - ``dbp_regs`` behind the reset synchronizer, shipped sizes
+     - Reset in the first cycle. An APB3 requester whose access phase
+       follows its setup phase and holds its signals while it waits.
+   * - ``dbp_tage_train_formal``
+     - ``dbp_tage_train`` with 4 useful-counter rows per table
+       (``Rows``)
+     - Reset in the first cycle. Any commit on any cycle, with row indices
+       below 4.
+   * - ``dbp_ftq_formal``
+     - ``dbp_ftq`` with 4 entries (``Depth``), and the prediction stages
+       as the stage checker asserts them: s0 fires exactly when a started
+       block has room, no redirect or override comes and no sweep runs,
+       and s1 to s3 follow with their squashes. The s2 override is free.
+     - Reset in the first cycle. Any redirect, commit, fetch ready, sweep
+       and flush pulse, except that a redirect or commit of a live entry
+       comes at least four cycles after the entry's request was taken.
+   * - ``dbp_ras_formal``
+     - ``dbp_ras`` with 4 queue entries (``QueueDepth``) and 4 stack
+       entries (``Depth``), driven by the queue harness
+     - As for the queue. Each block's stack operation and enable are
+       free, and a commit agrees with its block as predicted or as its
+       last redirect corrected it. A commit takes its block's enable from
+       the harness rather than from the meta memory.
+
+The queue harness keeps a reference queue of its own (the live entries
+in order, the start offsets and the flags of a table flush), built from
+:doc:`interface`, and compares the design with it. Two environment rules
+stand for parts of the design that the harnesses leave out, and both are
+asserted in every simulation: the stage rules by ``dbp_pred_checker`` and
+the meta that a commit reads by ``a_commit_meta`` of ``dbp_ftq_checker``.
+The four-cycle rule and a commit that agrees with its block are rules
+that :doc:`interface` sets for the backend. The proofs sample the reset
+on clock edges, so they do not cover a reset that is asserted and
+released between two edges.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Proof assertions
+     - Checker assertions
+   * - No transfer is taken in reset
+     - ``a_ready_reset``, ``a_reset_drops_transfer``,
+       ``a_ctrl_by_transfer``, ``a_flush_cause``,
+       ``a_err_clear_by_transfer``
+     - ``a_ready_reset``, ``a_reset_drops_transfer``, ``a_ctrl_write``,
+       ``a_ctrl_keep``, ``a_flush_cause``, ``a_err_clear``, ``a_err_hold``
+       (``dbp_regs_checker``)
+   * - ``apb_pslverr_o`` exactly on unmapped addresses
+     - ``a_error_decode``, ``a_error_in_access``, ``a_error_reads_zero``
+     - The same names (``dbp_regs_checker``)
+   * - Allocation never overwrites an entry whose useful counter is
+       nonzero
+     - ``a_alloc_useful_zero``, ``a_alloc_useful_zero_at_write``,
+       ``a_forward``
+     - The same names (``dbp_tage_checker``)
+   * - The commit, fetch and BPU pointers keep their order
+     - ``a_live_max``, ``a_fetch_order``, ``a_idle_before_start``
+     - The same names (``dbp_ftq_checker``)
+   * - Every reserved entry trains once or is voided, and no commit trains
+       an entry that is not live
+     - ``a_reserved_live``, ``a_reserve_free``, ``a_reserve_in_order``,
+       ``a_redirect_legal``, ``a_commit_legal``, ``a_train_reserved``,
+       ``a_train_once``, ``a_train_flag``
+     - ``a_reserved_live``, ``a_reserve_free``, ``a_train_reserved``,
+       ``a_redirect_legal``, ``a_commit_accepted``, ``a_u1_cause``,
+       ``a_u2``, ``a_u3``, ``a_train`` (``dbp_ftq_checker``)
+   * - The corrected request is valid two cycles after a redirect with
+       room, and s0 resumes in the cycle after the commit that frees a full
+       queue, with a request in the next
+     - ``a_redirect_s0_next``, ``a_redirect_request``,
+       ``a_commit_resumes_s0``, ``a_commit_resumes_request``
+     - The same names (``dbp_queue_checker``)
+   * - When a new block takes a queue entry's return-stack slot in s2, no
+       stack top, no link or snapshot of a live entry and no commit in u1
+       or u2 names that entry (review row R2)
+     - ``a_takeover_unnamed``
+     - The same name (``dbp_queue_checker``)
+
+Every proof is a k-induction (``mode prove``), so it holds for runs of
+any length. The ``.sby`` file of each harness says why its sizes cover
+the behaviour. The cover task of each harness shows that the assumptions
+leave the interesting cases open: a full queue, a redirect and a commit
+that the progress properties start from, a settling commit and a second
+takeover of one entry, a TAGE allocation in every table for both slots,
+and an unmapped access, a flush and a write lost in reset on the register
+port. The figures below are from one run of ``dv/formal/run.py`` with
+four proofs at a time, which took 11 seconds in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth
+     - Time
+   * - ``regs_prove``, ``regs_cover``
+     - k-induction, cover
+     - 3, 8
+     - 2.2 s, 1.6 s
+   * - ``tage_train_prove``, ``tage_train_cover``
+     - k-induction, cover
+     - 2, 6
+     - 1.9 s, 4.7 s
+   * - ``ftq_prove``, ``ftq_cover``
+     - k-induction, cover
+     - 4, 13
+     - 2.8 s, 6.7 s
+   * - ``ras_prove``, ``ras_cover``
+     - k-induction, cover
+     - 4, 12
+     - 8.0 s, 8.6 s
+
+The simulation half of the target runs ``queue_full`` on ``recursion``,
+``register_decode`` and ``reset_first_access`` with every bound checker,
+and took about 70 seconds. ``make formal-sim`` runs it alone, and the
+simulator command is in ``tools/tools.mk``.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``make formal-planted`` shows that each assertion can fire. Every row of
+``dv/formal/planted.csv`` is a deliberate one-line fault, which
+``dv/formal/planted.py`` applies to its own copy of the tree under
+``build/formal/planted`` and never to the design. A row names its
+property, the file, the old and new line, the run and the assertion that
+must fire. The run is either the ``faults`` task of a harness, a bounded
+check without the lemmas, or a top-level test in the simulator. The
+``faults`` tasks check 6 to 18 cycles, as their ``.sby`` files explain.
+They keep the assumptions and properties of the proof, so the design
+without a fault passes them at any depth, and a failure can only come from
+the fault.
+The last run caught all 14 faults in about a minute, two rows at a time.
+
+In the simulator, the testbench ends a test at the first check of its
+own that fails. It catches the planted faults of the pointer order, the
+reservations and the progress properties before the checkers fire, so
+those rows run in the proofs only.
+
 What is not checked
 -------------------
 

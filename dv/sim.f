@@ -18,6 +18,7 @@ dv/checkers/dbp_ras_checker.sv
 dv/checkers/dbp_ftq_checker.sv
 dv/checkers/dbp_regs_checker.sv
 dv/checkers/dbp_top_checker.sv
+dv/checkers/dbp_queue_checker.sv
 
 // Testbench monitors
 dv/tb/dbp_tb_ram_reads.sv

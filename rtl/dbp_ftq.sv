@@ -2,7 +2,10 @@
 
 module dbp_ftq
   import dbp_pkg::*;
-(
+#(
+    parameter  int unsigned Depth    = FtqDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic sweep_init_i,
@@ -58,6 +61,10 @@ module dbp_ftq
     output logic      ftq_commit_taken_o
 );
 
+  // Queue index and pointer, with a wrap bit above the index
+  typedef logic [IdxWidth-1:0] idx_t;
+  typedef logic [IdxWidth:0] ptr_t;
+
   // Fields that a redirect or s2 can rewrite
   typedef struct packed {
     offset_t end_offset;
@@ -66,8 +73,8 @@ module dbp_ftq
   } block_end_t;
 
   // Live-entry limits for s0
-  localparam ftq_ptr_t RoomLiveMax = ftq_ptr_t'(FtqDepth - 2);
-  localparam ftq_ptr_t RoomLastLiveMax = ftq_ptr_t'(FtqDepth - 1);
+  localparam ptr_t RoomLiveMax = ptr_t'(Depth - 2);
+  localparam ptr_t RoomLastLiveMax = ptr_t'(Depth - 1);
 
   localparam logic [FtqMetaWidth-1:0] MetaFullMask = '1;
 
@@ -76,25 +83,26 @@ module dbp_ftq
   // Pointers
   logic started_q;
   logic started_en;
-  ftq_ptr_t bpu_ptr_q;
-  ftq_ptr_t bpu_ptr_d;
+  ptr_t bpu_ptr_q;
+  ptr_t bpu_ptr_d;
   logic bpu_ptr_en;
-  ftq_ptr_t fetch_ptr_q;
-  ftq_ptr_t fetch_ptr_d;
+  ptr_t fetch_ptr_q;
+  ptr_t fetch_ptr_d;
   logic fetch_ptr_en;
-  ftq_ptr_t commit_ptr_q;
-  ftq_ptr_t commit_ptr_d;
+  ptr_t commit_ptr_q;
+  ptr_t commit_ptr_d;
   logic commit_ptr_en;
-  ftq_idx_t commit_idx;
-  ftq_idx_t fetch_idx;
+  idx_t commit_idx;
+  idx_t fetch_idx;
+  idx_t bpu_idx;
   logic queue_empty;
   logic queue_wraps;
-  ftq_ptr_t live_count;
-  ftq_ptr_t fetch_count;
+  ptr_t live_count;
+  ptr_t fetch_count;
 
   // Entry fields
-  pc_t start_pc_q[FtqDepth];
-  block_end_t block_end_q[FtqDepth];
+  pc_t start_pc_q[Depth];
+  block_end_t block_end_q[Depth];
 
   // Commit at u0
   logic commit_fire;
@@ -104,7 +112,7 @@ module dbp_ftq
   // Redirect
   logic redirect_fire;
   logic redirect_start;
-  ftq_idx_t redirect_idx;
+  idx_t redirect_idx;
   logic redirect_from_commit;
   logic redirect_before_bpu;
   logic redirect_in_queue;
@@ -114,31 +122,31 @@ module dbp_ftq
   logic redirect_replay;
   offset_t redirect_start_offset;
   logic redirect_void;
-  ftq_ptr_t redirect_ptr;
-  ftq_ptr_t redirect_next_ptr;
-  ftq_ptr_t redirect_bpu_ptr;
+  ptr_t redirect_ptr;
+  ptr_t redirect_next_ptr;
+  ptr_t redirect_bpu_ptr;
   block_end_t redirect_block_end;
   logic restart;
 
   // Override at s2
   logic override_s2;
-  ftq_idx_t override_age_s2;
-  ftq_ptr_t override_ptr_s2;
+  idx_t override_age_s2;
+  ptr_t override_ptr_s2;
   logic override_fetch_past_s2;
 
   // Blocks in s1 and s2
   logic busy_s1_q;
-  ftq_idx_t idx_s1_q;
+  idx_t idx_s1_q;
   block_end_t block_end_s1;
   logic busy_s2_q;
   logic busy_s2_d;
-  ftq_idx_t idx_s2_q;
+  idx_t idx_s2_q;
   block_end_t block_end_s2;
 
   // Entry rewrite by a redirect
   logic rewrite_valid_q;
   logic rewrite_valid_d;
-  ftq_idx_t rewrite_idx_q;
+  idx_t rewrite_idx_q;
   block_end_t rewrite_block_end_q;
   logic rewrite_commit_hit;
   offset_t end_offset_u0;
@@ -152,27 +160,27 @@ module dbp_ftq
   logic redirect_youngest;
   logic flush_valid_q;
   logic flush_valid_d;
-  ftq_idx_t flush_idx_q;
-  ftq_idx_t flush_idx_d;
+  idx_t flush_idx_q;
+  idx_t flush_idx_d;
 
   // Trainable flags
-  logic [FtqDepth-1:0] trainable_q;
-  logic [FtqDepth-1:0] trainable_d;
+  logic [Depth-1:0] trainable_q;
+  logic [Depth-1:0] trainable_d;
   logic trainable_en;
   logic train_u0;
 
   // Update pipeline
   logic valid_u1_q;
-  ftq_idx_t idx_u1_q;
+  idx_t idx_u1_q;
   logic train_u1_q;
   halfword_mask_t cond_mask_u1_q;
   cfi_t taken_cfi_u1_q;
   offset_t end_offset_u1_q;
   ftq_meta_t meta_u1;
   logic valid_u2_q;
-  ftq_idx_t idx_u2_q;
+  idx_t idx_u2_q;
   logic valid_u3_q;
-  ftq_idx_t idx_u3_q;
+  idx_t idx_u3_q;
 
   // Both ports take transfers once reset and the sweep after it are over. A
   // table flush sweep leaves them ready.
@@ -182,23 +190,23 @@ module dbp_ftq
   assign bpu_rob_commit_ready_o = port_ready;
 
   // Queue occupancy
-  assign commit_idx = commit_ptr_q[FtqIdxWidth-1:0];
-  assign fetch_idx = fetch_ptr_q[FtqIdxWidth-1:0];
+  assign commit_idx = commit_ptr_q[IdxWidth-1:0];
+  assign fetch_idx = fetch_ptr_q[IdxWidth-1:0];
   assign queue_empty = bpu_ptr_q == commit_ptr_q;
-  assign queue_wraps = bpu_ptr_q[FtqIdxWidth] != commit_ptr_q[FtqIdxWidth];
+  assign queue_wraps = bpu_ptr_q[IdxWidth] != commit_ptr_q[IdxWidth];
   assign live_count = bpu_ptr_q - commit_ptr_q;
   assign fetch_count = fetch_ptr_q - commit_ptr_q;
 
   // Commit legality
 
   assign commit_fire = rob_bpu_commit_valid_i & port_ready;
-  assign commit_legal_u0 = commit_fire & ~queue_empty & (rob_bpu_commit_i.idx == commit_idx);
+  assign commit_legal_u0 = commit_fire & ~queue_empty & (idx_t'(rob_bpu_commit_i.idx) == commit_idx);
   assign commit_drop = commit_fire & ~commit_legal_u0;
 
   // Redirect legality
 
   assign redirect_fire = exu_bpu_redirect_valid_i & port_ready;
-  assign redirect_idx = exu_bpu_redirect_i.idx;
+  assign redirect_idx = idx_t'(exu_bpu_redirect_i.idx);
   assign redirect_start = redirect_fire & ~started_q;
 
   // Compare the index with both ends of the live range rather than
@@ -228,8 +236,8 @@ module dbp_ftq
                                   | (exu_bpu_redirect_i.offset == redirect_start_offset));
 
   // Place the corrected block at X, or at X + 1 when X keeps its instructions
-  assign redirect_ptr = {commit_ptr_q[FtqIdxWidth] ^ ~redirect_from_commit, redirect_idx};
-  assign redirect_next_ptr = redirect_ptr + ftq_ptr_t'(1);
+  assign redirect_ptr = {commit_ptr_q[IdxWidth] ^ ~redirect_from_commit, redirect_idx};
+  assign redirect_next_ptr = redirect_ptr + ptr_t'(1);
   assign redirect_bpu_ptr = redirect_void ? redirect_ptr : redirect_next_ptr;
 
   // End X at the redirecting instruction, before it for a replay
@@ -246,16 +254,17 @@ module dbp_ftq
   // Override at s2
 
   assign override_s2 = pred_ftq_s2_i.valid & pred_ftq_s2_i.mismatch;
-  assign override_age_s2 = pred_ftq_s2_i.idx - commit_idx;
-  assign override_ptr_s2 = commit_ptr_q + ftq_ptr_t'(override_age_s2);
+  assign override_age_s2 = idx_t'(pred_ftq_s2_i.idx) - commit_idx;
+  assign override_ptr_s2 = commit_ptr_q + ptr_t'(override_age_s2);
 
   // Compare against the fetch pointer after this cycle's request
-  assign override_fetch_past_s2 = req_fire ? (fetch_count >= ftq_ptr_t'(override_age_s2))
-                                           : (fetch_count > ftq_ptr_t'(override_age_s2));
+  assign override_fetch_past_s2 = req_fire ? (fetch_count >= ptr_t'(override_age_s2))
+                                           : (fetch_count > ptr_t'(override_age_s2));
 
   // Reservation at s0
 
-  assign ftq_pred_idx_o = bpu_ptr_q[FtqIdxWidth-1:0];
+  assign bpu_idx = bpu_ptr_q[IdxWidth-1:0];
+  assign ftq_pred_idx_o = ftq_idx_t'(bpu_idx);
 
   assign ftq_pred_room_o = live_count <= RoomLiveMax;
   assign ftq_pred_room_last_o = live_count <= RoomLastLiveMax;
@@ -278,7 +287,7 @@ module dbp_ftq
 
   always_ff @(posedge clk_i) begin
     if (pred_ftq_s0_fire_i) begin
-      idx_s1_q <= ftq_pred_idx_o;
+      idx_s1_q <= idx_t'(ftq_pred_idx_o);
     end
   end
 
@@ -319,16 +328,16 @@ module dbp_ftq
 
   // Entry fields
 
-  for (genvar entry = 0; entry < FtqDepth; entry++) begin : g_entry
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
     logic s1_write;
     logic s2_write;
     logic redirect_write;
     logic block_end_en;
     block_end_t block_end_d;
 
-    assign s1_write = busy_s1_q & (idx_s1_q == ftq_idx_t'(entry));
-    assign s2_write = busy_s2_q & (idx_s2_q == ftq_idx_t'(entry));
-    assign redirect_write = rewrite_valid_q & (rewrite_idx_q == ftq_idx_t'(entry));
+    assign s1_write = busy_s1_q & (idx_s1_q == idx_t'(entry));
+    assign s2_write = busy_s2_q & (idx_s2_q == idx_t'(entry));
+    assign redirect_write = rewrite_valid_q & (rewrite_idx_q == idx_t'(entry));
     assign block_end_en = s1_write | s2_write | redirect_write;
 
     always_comb begin
@@ -361,7 +370,7 @@ module dbp_ftq
   assign req_fire   = req_valid & ifu_bpu_req_ready_i;
 
   always_comb begin
-    bpu_ifu_req_o.idx = fetch_idx;
+    bpu_ifu_req_o.idx = ftq_idx_t'(fetch_idx);
     if (req_bypass) begin
       bpu_ifu_req_o.start_pc   = pred_ftq_s1_i.start_pc;
       bpu_ifu_req_o.end_offset = block_end_s1.end_offset;
@@ -381,20 +390,20 @@ module dbp_ftq
 
   // Move the BPU pointer, the redirect first, then the override, then s0
   always_comb begin
-    bpu_ptr_d = bpu_ptr_q + ftq_ptr_t'(1);
+    bpu_ptr_d = bpu_ptr_q + ptr_t'(1);
     if (redirect_start) begin
       bpu_ptr_d = '0;
     end else if (redirect_legal) begin
       bpu_ptr_d = redirect_bpu_ptr;
     end else if (override_s2) begin
-      bpu_ptr_d = override_ptr_s2 + ftq_ptr_t'(1);
+      bpu_ptr_d = override_ptr_s2 + ptr_t'(1);
     end
   end
 
   assign bpu_ptr_en = restart | override_s2 | pred_ftq_s0_fire_i;
 
   always_comb begin
-    fetch_ptr_d = fetch_ptr_q + ftq_ptr_t'(req_fire);
+    fetch_ptr_d = fetch_ptr_q + ptr_t'(req_fire);
     if (redirect_start) begin
       fetch_ptr_d = '0;
     end else if (redirect_legal) begin
@@ -407,7 +416,7 @@ module dbp_ftq
   assign fetch_ptr_en = restart | override_s2 | req_fire;
 
   // Retire one entry per legal commit
-  assign commit_ptr_d = redirect_start ? '0 : commit_ptr_q + ftq_ptr_t'(1);
+  assign commit_ptr_d = redirect_start ? '0 : commit_ptr_q + ptr_t'(1);
   assign commit_ptr_en = redirect_start | commit_legal_u0;
 
   assign started_en = redirect_start;
@@ -449,9 +458,9 @@ module dbp_ftq
   // Flush fetch from the first void entry in the next cycle. A redirect that
   // keeps the youngest entry voids nothing and sends no flush, because X + 1
   // would name the oldest entry of a full queue.
-  assign redirect_youngest = ~redirect_void & (redirect_idx + ftq_idx_t'(1) == ftq_pred_idx_o);
+  assign redirect_youngest = ~redirect_void & (redirect_idx + idx_t'(1) == bpu_idx);
   assign flush_valid_d = (redirect_legal & ~redirect_youngest) | override_s2;
-  assign flush_idx_d = redirect_legal ? redirect_bpu_ptr[FtqIdxWidth-1:0] : pred_ftq_s2_i.idx;
+  assign flush_idx_d = redirect_legal ? redirect_bpu_ptr[IdxWidth-1:0] : idx_t'(pred_ftq_s2_i.idx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -470,7 +479,7 @@ module dbp_ftq
   end
 
   assign bpu_ifu_flush_valid_o = flush_valid_q;
-  assign bpu_ifu_flush_idx_o = flush_idx_q;
+  assign bpu_ifu_flush_idx_o = ftq_idx_t'(flush_idx_q);
 
   // Counted events
 
@@ -481,14 +490,14 @@ module dbp_ftq
   // Error events
 
   assign ftq_err_o.redirect.valid = redirect_drop;
-  assign ftq_err_o.redirect.idx = redirect_idx;
+  assign ftq_err_o.redirect.idx = exu_bpu_redirect_i.idx;
   assign ftq_err_o.commit.valid = commit_drop;
   assign ftq_err_o.commit.idx = rob_bpu_commit_i.idx;
 
   // Restore of the speculative units
 
   assign ftq_restore_o.valid = redirect_legal;
-  assign ftq_restore_o.idx = redirect_idx;
+  assign ftq_restore_o.idx = ftq_idx_t'(redirect_idx);
   assign ftq_restore_o.offset = exu_bpu_redirect_i.offset;
   assign ftq_restore_o.kind = exu_bpu_redirect_i.kind;
   assign ftq_restore_o.taken = exu_bpu_redirect_i.taken;
@@ -508,7 +517,7 @@ module dbp_ftq
   always_comb begin
     trainable_d = trainable_q;
     if (pred_ftq_s0_fire_i) begin
-      trainable_d[ftq_pred_idx_o] = 1'b1;
+      trainable_d[idx_t'(ftq_pred_idx_o)] = 1'b1;
     end
     if (reg_ftq_flush_i) begin
       trainable_d = '0;
@@ -531,7 +540,7 @@ module dbp_ftq
 
   // Write the meta at s3 and read it for the commit at u0
   dbp_ram_1r1w #(
-      .Depth(FtqDepth),
+      .Depth(Depth),
       .Width(FtqMetaWidth)
   ) u_meta_ram (
       .clk_i    (clk_i),
@@ -539,7 +548,7 @@ module dbp_ftq
       .rd_addr_i(commit_idx),
       .rd_data_o(meta_u1),
       .wr_en_i  (pred_ftq_s3_i.valid),
-      .wr_addr_i(pred_ftq_s3_i.idx),
+      .wr_addr_i(idx_t'(pred_ftq_s3_i.idx)),
       .wr_data_i(pred_ftq_s3_i.meta),
       .wr_mask_i(MetaFullMask)
   );
@@ -604,16 +613,16 @@ module dbp_ftq
 
   assign ftq_upd_u1_o.valid      = valid_u1_q;
   assign ftq_upd_u1_o.train      = valid_u1_q & train_u1_q & ~reg_ftq_flush_i;
-  assign ftq_upd_u1_o.idx        = idx_u1_q;
+  assign ftq_upd_u1_o.idx        = ftq_idx_t'(idx_u1_q);
   assign ftq_upd_u1_o.cond_mask  = cond_mask_u1_q;
   assign ftq_upd_u1_o.taken_cfi  = taken_cfi_u1_q;
   assign ftq_upd_u1_o.end_offset = end_offset_u1_q;
   assign ftq_upd_u1_o.meta       = meta_u1;
 
   assign ftq_upd_u2_valid_o      = valid_u2_q;
-  assign ftq_upd_u2_idx_o        = idx_u2_q;
+  assign ftq_upd_u2_idx_o        = ftq_idx_t'(idx_u2_q);
   assign ftq_upd_u3_valid_o      = valid_u3_q;
-  assign ftq_upd_u3_idx_o        = idx_u3_q;
+  assign ftq_upd_u3_idx_o        = ftq_idx_t'(idx_u3_q);
 
   // The queue tracks the s1 and s2 blocks from its own reservations, and the
   // history bits are not stored

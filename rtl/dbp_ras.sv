@@ -2,7 +2,13 @@
 
 module dbp_ras
   import dbp_pkg::*;
-(
+#(
+  parameter  int unsigned QueueDepth    = FtqDepth,
+  parameter  int unsigned Depth         = RasDepth,
+  parameter  int unsigned PtrWidth      = RasPtrWidth,
+  localparam int unsigned QueueIdxWidth = $clog2(QueueDepth),
+  localparam int unsigned CountWidth    = PtrWidth + 1
+) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
   // s1: top of stack for a return in the s1 block
@@ -23,18 +29,19 @@ module dbp_ras
   /* verilator lint_on UNUSEDSIGNAL */
   // observation: top of stack and count after this cycle's updates
   output pc_t                          ras_top_o,
-  output logic     [RasCountWidth-1:0] ras_count_o,
+  output logic     [   CountWidth-1:0] ras_count_o,
   // events: a return predicted with an empty stack
   output logic                         ras_pred_s2_underflow_o
 );
 
-  typedef logic [RasCountWidth-1:0] ras_count_t;
-  typedef logic [RasPtrWidth-1:0] ras_ptr_t;
+  typedef logic [QueueIdxWidth-1:0] queue_idx_t;
+  typedef logic [CountWidth-1:0] ras_count_t;
+  typedef logic [PtrWidth-1:0] ras_ptr_t;
 
   // A position names a queue entry's slot, or a committed stack entry in the low bits
   typedef struct packed {
-    logic     slot;
-    ftq_idx_t idx;
+    logic       slot;
+    queue_idx_t idx;
   } ras_pos_t;
 
   typedef struct packed {
@@ -49,13 +56,19 @@ module dbp_ras
     logic       push;
   } ras_step_t;
 
-  localparam ras_count_t CountFull = ras_count_t'(RasDepth);
+  localparam ras_count_t CountFull = ras_count_t'(Depth);
+
+  // The pointer runs modulo the depth, and a committed position keeps it in
+  // the queue index field
+  if (Depth != (1 << PtrWidth) || PtrWidth > QueueIdxWidth) begin : g_bad_depth
+    $error("dbp_ras: Depth must be 2 ** PtrWidth and at most QueueDepth");
+  end
 
   // Position of a committed stack entry
   function automatic ras_pos_t committed_pos(ras_ptr_t ptr);
     ras_pos_t pos;
     pos.slot = 1'b0;
-    pos.idx  = ftq_idx_t'(ptr);
+    pos.idx  = queue_idx_t'(ptr);
     return pos;
   endfunction
 
@@ -73,19 +86,21 @@ module dbp_ras
   endfunction
 
   // Switch a position that names the committing entry to where its push landed
-  function automatic ras_pos_t settle(ras_pos_t pos, logic convert, ftq_idx_t idx,
+  function automatic ras_pos_t settle(ras_pos_t pos, logic convert, queue_idx_t idx,
                                       ras_pos_t landed);
     return (convert && pos.slot && (pos.idx == idx)) ? landed : pos;
   endfunction
 
   // Stack operation of a control-flow kind
   function automatic ras_op_e cfi_op(cfi_kind_e kind);
+    ras_op_e op;
     case (kind)
-      CfiCall:    return RasPush;
-      CfiRet:     return RasPop;
-      CfiPopPush: return RasPopPush;
-      default:    return RasNone;
+      CfiCall:    op = RasPush;
+      CfiRet:     op = RasPop;
+      CfiPopPush: op = RasPopPush;
+      default:    op = RasNone;
     endcase
+    return op;
   endfunction
 
   // Address of the instruction after a call
@@ -95,7 +110,7 @@ module dbp_ras
 
   // Apply one operation to a top and count, given the top after a pop
   function automatic ras_step_t stack_step(ras_pos_t top, ras_count_t count, ras_pos_t popped,
-                                           ras_op_e op, ftq_idx_t idx);
+                                           ras_op_e op, queue_idx_t idx);
     ras_pos_t  pushed;
     ras_step_t step;
     pushed.slot = 1'b1;
@@ -128,28 +143,28 @@ module dbp_ras
   ras_count_t spec_count_q;
   logic spec_en;
   ras_step_t spec_step;
-  pc_t [FtqDepth-1:0] slot_addr_q;
-  ras_pos_t [FtqDepth-1:0] slot_link;
-  ras_pos_t [FtqDepth-1:0] slot_link_push_q;
-  ras_pos_t [FtqDepth-1:0] slot_link_pop_push_q;
-  logic [FtqDepth-1:0] slot_pop_push_q;
-  ras_snap_t [FtqDepth-1:0] slot_snap_q;
-  logic [FtqDepth-1:0] slot_en_q;
-  logic [FtqDepth-1:0] slot_en_wr;
-  logic [FtqDepth-1:0] slot_push_en;
-  logic [FtqDepth-1:0] slot_link_push_en;
-  ras_pos_t [FtqDepth-1:0] slot_link_push_d;
-  logic [FtqDepth-1:0] slot_link_pop_push_en;
-  ras_pos_t [FtqDepth-1:0] slot_link_pop_push_d;
-  logic [FtqDepth-1:0] slot_snap_en;
-  ras_snap_t [FtqDepth-1:0] slot_snap_d;
+  pc_t [QueueDepth-1:0] slot_addr_q;
+  ras_pos_t [QueueDepth-1:0] slot_link;
+  ras_pos_t [QueueDepth-1:0] slot_link_push_q;
+  ras_pos_t [QueueDepth-1:0] slot_link_pop_push_q;
+  logic [QueueDepth-1:0] slot_pop_push_q;
+  ras_snap_t [QueueDepth-1:0] slot_snap_q;
+  logic [QueueDepth-1:0] slot_en_q;
+  logic [QueueDepth-1:0] slot_en_wr;
+  logic [QueueDepth-1:0] slot_push_en;
+  logic [QueueDepth-1:0] slot_link_push_en;
+  ras_pos_t [QueueDepth-1:0] slot_link_push_d;
+  logic [QueueDepth-1:0] slot_link_pop_push_en;
+  ras_pos_t [QueueDepth-1:0] slot_link_pop_push_d;
+  logic [QueueDepth-1:0] slot_snap_en;
+  ras_snap_t [QueueDepth-1:0] slot_snap_d;
   pc_t push_addr;
   ras_pos_t push_link;
   ras_pos_t pop_push_link;
   logic pop_push;
 
   // Committed stack
-  pc_t [RasDepth-1:0] commit_stack_q;
+  pc_t [Depth-1:0] commit_stack_q;
   ras_ptr_t commit_ptr_q;
   ras_count_t commit_count_q;
   ras_ptr_t commit_ptr_d;
@@ -163,14 +178,14 @@ module dbp_ras
 
   // Commit at u2
   logic upd_valid_u2_q;
-  ftq_idx_t upd_idx_u2_q;
+  queue_idx_t upd_idx_u2_q;
   ras_op_e upd_op_u2_q;
   pc_t upd_pc_u2_q;
   logic upd_rvc_u2_q;
 
   // Redirect, applied in the cycle after it is taken
   logic restore_valid_q;
-  ftq_idx_t restore_idx_q;
+  queue_idx_t restore_idx_q;
   ras_op_e restore_op_q;
   ras_op_e restore_op;
   pc_t restore_pc_q;
@@ -182,6 +197,7 @@ module dbp_ras
   ras_step_t restore_step;
 
   // Block in s2
+  queue_idx_t s2_idx;
   logic s2_write;
   logic s2_apply;
   ras_op_e s2_block_op;
@@ -213,7 +229,7 @@ module dbp_ras
       upd_pc_u2_q  <= '0;
       upd_rvc_u2_q <= 1'b0;
     end else if (ftq_ras_u1_i.valid) begin
-      upd_idx_u2_q <= ftq_ras_u1_i.idx;
+      upd_idx_u2_q <= queue_idx_t'(ftq_ras_u1_i.idx);
       upd_op_u2_q <= (ftq_ras_u1_i.taken_cfi.valid && ftq_ras_u1_i.meta.en.ras) ?
           cfi_op(ftq_ras_u1_i.taken_cfi.kind) : RasNone;
       upd_pc_u2_q <= {
@@ -239,7 +255,7 @@ module dbp_ras
       restore_pc_q  <= '0;
       restore_rvc_q <= 1'b0;
     end else if (ftq_ras_restore_i.valid) begin
-      restore_idx_q <= ftq_ras_restore_i.idx;
+      restore_idx_q <= queue_idx_t'(ftq_ras_restore_i.idx);
       restore_op_q  <= ftq_ras_restore_i.voided ? RasNone : cfi_op(ftq_ras_restore_i.kind);
       restore_pc_q  <= ftq_ras_restore_i.pc;
       restore_rvc_q <= ftq_ras_restore_i.rvc;
@@ -295,7 +311,7 @@ module dbp_ras
     if (!rst_ni) begin
       commit_stack_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < RasDepth; entry++) begin
+      for (int unsigned entry = 0; entry < Depth; entry++) begin
         if (commit_push && (commit_land == ras_ptr_t'(entry))) begin
           commit_stack_q[entry] <= commit_addr;
         end
@@ -306,6 +322,7 @@ module dbp_ras
   // Step the s2 block's operation from the current top. A redirect in the same cycle squashes
   // the block, which keeps the top, but its slot and snapshot are still written to keep the
   // redirect off the write enables. The entry is freed, and rewritten before anything reads it.
+  assign s2_idx = queue_idx_t'(pred_ras_s2_idx_i);
   assign s2_write = pred_ras_s2_valid_i && !restore_valid_q;
   assign s2_apply = s2_write && !ftq_ras_restore_i.valid;
   assign s2_block_op = pred_ras_s2_en_i ? pred_ras_s2_op_i : RasNone;
@@ -316,7 +333,7 @@ module dbp_ras
   assign s2_top = settle(spec_top_q, commit_push, upd_idx_u2_q, commit_landed);
   assign s2_below = settle(s2_below_raw, commit_push, upd_idx_u2_q, commit_landed);
   assign s2_popped = (spec_count_q == '0) ? s2_top : s2_below;
-  assign s2_step = stack_step(s2_top, spec_count_q, s2_popped, s2_op, pred_ras_s2_idx_i);
+  assign s2_step = stack_step(s2_top, spec_count_q, s2_popped, s2_op, s2_idx);
   assign s2_pop_first = s2_block_op == RasPopPush;
 
   // Step the redirected entry's actual operation from its snapshot, or none
@@ -358,7 +375,7 @@ module dbp_ras
   end
 
   // Write each queue entry's slot and snapshot
-  for (genvar entry = 0; entry < FtqDepth; entry++) begin : g_entry
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_entry
     logic push_settles;
     logic pop_push_settles;
     logic snap_here;
@@ -367,8 +384,8 @@ module dbp_ras
     // The s2 block writes its slot whatever its operation, to keep the late operation off the
     // write enables. No position names a newly reserved entry, so an unused write is never read.
     assign slot_push_en[entry] = restore_valid_q ?
-        (restore_step.push && (restore_idx_q == ftq_idx_t'(entry))) :
-        (s2_write && (pred_ras_s2_idx_i == ftq_idx_t'(entry)));
+        (restore_step.push && (restore_idx_q == queue_idx_t'(entry))) :
+        (s2_write && (s2_idx == queue_idx_t'(entry)));
 
     assign slot_link[entry] = slot_pop_push_q[entry] ? slot_link_pop_push_q[entry] :
                                                        slot_link_push_q[entry];
@@ -383,7 +400,7 @@ module dbp_ras
     assign slot_link_pop_push_en[entry] = slot_push_en[entry] || pop_push_settles;
     assign slot_link_pop_push_d[entry] = slot_push_en[entry] ? pop_push_link : commit_landed;
 
-    assign snap_here = s2_write && (pred_ras_s2_idx_i == ftq_idx_t'(entry));
+    assign snap_here = s2_write && (s2_idx == queue_idx_t'(entry));
     assign snap_settles = commit_push && slot_snap_q[entry].top.slot &&
                           (slot_snap_q[entry].top.idx == upd_idx_u2_q);
     assign slot_snap_en[entry] = snap_here || snap_settles;
@@ -402,7 +419,7 @@ module dbp_ras
 
   // Leave the addresses unreset, a slot is read only after a push wrote it
   always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+    for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
       if (slot_push_en[entry]) begin
         slot_addr_q[entry] <= push_addr;
       end
@@ -415,7 +432,7 @@ module dbp_ras
       slot_link_pop_push_q <= '0;
       slot_pop_push_q      <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+      for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
         if (slot_link_push_en[entry]) begin
           slot_link_push_q[entry] <= slot_link_push_d[entry];
         end
@@ -433,7 +450,7 @@ module dbp_ras
     if (!rst_ni) begin
       slot_snap_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+      for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
         if (slot_snap_en[entry]) begin
           slot_snap_q[entry] <= slot_snap_d[entry];
         end
@@ -446,7 +463,7 @@ module dbp_ras
     if (!rst_ni) begin
       slot_en_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < FtqDepth; entry++) begin
+      for (int unsigned entry = 0; entry < QueueDepth; entry++) begin
         if (slot_en_wr[entry]) begin
           slot_en_q[entry] <= pred_ras_s2_en_i;
         end

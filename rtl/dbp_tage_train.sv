@@ -2,7 +2,9 @@
 
 module dbp_tage_train
   import dbp_pkg::*;
-(
+#(
+    parameter int unsigned Rows = TageRows
+) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic                                            sweep_busy_i,
@@ -71,10 +73,13 @@ module dbp_tage_train
   } ram_write_t;
 
   function automatic tage_ctr_t ctr_step(tage_ctr_t ctr, logic taken);
+    tage_ctr_t result;
     if (taken) begin
-      return (ctr == CtrMax) ? ctr : ctr + tage_ctr_t'(1);
+      result = (ctr == CtrMax) ? ctr : ctr + tage_ctr_t'(1);
+    end else begin
+      result = (ctr == CtrMin) ? ctr : ctr - tage_ctr_t'(1);
     end
-    return (ctr == CtrMin) ? ctr : ctr - tage_ctr_t'(1);
+    return result;
   endfunction
 
   function automatic logic ctr_weak(tage_ctr_t ctr);
@@ -82,20 +87,25 @@ module dbp_tage_train
   endfunction
 
   function automatic useful_t useful_step(useful_t useful, logic up);
+    useful_t result;
     if (up) begin
-      return (useful == UsefulMax) ? useful : useful + useful_t'(1);
+      result = (useful == UsefulMax) ? useful : useful + useful_t'(1);
+    end else begin
+      result = (useful == '0) ? useful : useful - useful_t'(1);
     end
-    return (useful == '0) ? useful : useful - useful_t'(1);
+    return result;
   endfunction
 
   function automatic alt_ctr_t alt_use_step(alt_ctr_t ctr, logic en, logic up);
+    alt_ctr_t result;
     if (!en) begin
-      return ctr;
+      result = ctr;
+    end else if (up) begin
+      result = (ctr == AltUseMax) ? ctr : ctr + alt_ctr_t'(1);
+    end else begin
+      result = (ctr == '0) ? ctr : ctr - alt_ctr_t'(1);
     end
-    if (up) begin
-      return (ctr == AltUseMax) ? ctr : ctr + alt_ctr_t'(1);
-    end
-    return (ctr == '0) ? ctr : ctr - alt_ctr_t'(1);
+    return result;
   endfunction
 
   function automatic lfsr_t lfsr_step(lfsr_t lfsr);
@@ -109,16 +119,17 @@ module dbp_tage_train
   // Next value of one useful counter under the u2 writes
   function automatic useful_t useful_next(useful_t current, logic clear_first, logic write,
                                           useful_t value, logic clear_after);
+    useful_t result;
     if (clear_first) begin
-      return '0;
+      result = '0;
+    end else if (write) begin
+      result = value;
+    end else if (clear_after) begin
+      result = '0;
+    end else begin
+      result = current;
     end
-    if (write) begin
-      return value;
-    end
-    if (clear_after) begin
-      return '0;
-    end
-    return current;
+    return result;
   endfunction
 
   // Decide the useful counters and the allocation of one slot
@@ -152,7 +163,7 @@ module dbp_tage_train
   endfunction
 
   // Useful counters, one row of both slots per table row
-  useful_t [NumSlots-1:0] useful_q[TageTables][TageRows];
+  useful_t [NumSlots-1:0] useful_q[TageTables][Rows];
 
   alt_ctr_t alt_use_q;
   fail_ctr_t fail_ctr_q;

@@ -156,11 +156,21 @@ module dbp_regs_checker
 
   // Register port
 
-  // Check ready in reset too, which samples the reset as data
+  // Check ready in reset too, which samples the reset as data. Skip the time
+  // before the reset is first driven, when a simulator with unknown values
+  // has neither.
   /* verilator lint_off SYNCASYNCNET */
-  a_ready_reset: assert property (disable iff (1'b0) apb_pready_o == !in_reset)
+  a_ready_reset: assert property (
+    disable iff (1'b0) $isunknown(in_reset) || apb_pready_o == !in_reset)
   else $error("pready does not follow the reset");
   /* verilator lint_on SYNCASYNCNET */
+
+  // A transfer in reset changes no register, so every one holds its reset
+  // value in the first cycle out of reset
+  a_reset_drops_transfer: assert property (
+    disable iff (1'b0) $past(in_reset) && !in_reset
+    |-> reg_pred_en_o == '1 && !freeze_q && err_q == '0 && hold_q == '0 && !reg_sweep_flush_o)
+  else $error("register changed by a transfer in reset");
 
   a_setup_then_access: assert property (
     apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)

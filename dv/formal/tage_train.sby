@@ -1,0 +1,36 @@
+# TAGE allocation never overwrites an entry whose useful counter is nonzero.
+# The useful counters have 4 rows per table instead of 512. A commit meets
+# the one before it on the same row or on another, and a useful-counter reset
+# clears every row, so 4 rows hold every case of the forwarding.
+# k-induction closes at depth 2. A commit decides its allocation in u2 from
+# the counters it read in u1, one cycle earlier, and a_forward ties that read
+# to the flops.
+# The cover task reaches an allocation in every table for both slots.
+# The faults task drops the lemmas and checks 8 cycles, enough for one commit
+# to raise a useful counter and the next to allocate over it.
+
+[tasks]
+prove
+cover
+faults
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 6
+faults: mode bmc
+faults: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top dbp_tage_train_formal dbp_pkg.sv dbp_tage_train.sv dbp_tage_train_formal.sv
+prep -top dbp_tage_train_formal
+faults: chformal -assert -remove dbp_tage_train_formal/l_* dbp_tage_train_formal/*.l_*
+
+[files]
+../../rtl/dbp_pkg.sv
+../../rtl/dbp_tage_train.sv
+dbp_tage_train_formal.sv
