@@ -34,7 +34,8 @@ run that covers it.
      - Before an index is reserved again, every reference to it is
        switched to its committed-stack position.
      - ``directed-return_stack-214``, ``queue_full-recursion-307``;
-       ``test_ras_unit`` ``test_long_call``
+       ``test_ras_unit`` ``test_long_call``; ``make formal`` (ownership
+       proof of the queue and the return stack, ``a_takeover_unnamed``)
    * - R3
      - A commit changes flop-held training state one cycle before its
        memory writes. A block that reads the flops later than its memories
