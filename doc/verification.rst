@@ -1126,6 +1126,10 @@ released between two edges.
    * - ``apb_pslverr_o`` exactly on unmapped addresses
      - ``a_error_decode``, ``a_error_in_access``, ``a_error_reads_zero``
      - The same names (``dbp_regs_checker``)
+   * - A counter adds its registered count, with the carry into the high
+       half and the wrap, for counters 0 and 11
+     - ``a_counter_step``
+     - None: no simulation reaches the carry
    * - Allocation never overwrites an entry whose useful counter is
        nonzero
      - ``a_alloc_useful_zero``, ``a_alloc_useful_zero_at_write``,
@@ -1207,7 +1211,8 @@ check without the lemmas, or a top-level test in the simulator. The
 They keep the assumptions and properties of the proof, so the design
 without a fault passes them at any depth, and a failure can only come from
 the fault.
-The last run caught all 14 faults in about a minute, two rows at a time.
+The last run caught all 14 faults in about a minute, two rows at a time,
+and row P15, added later, fired alone in the counter proof.
 
 In the simulator, the testbench ends a test at the first check of its
 own that fails. It catches the planted faults of the pointer order, the
@@ -1219,9 +1224,11 @@ What is not checked
 
 - The return-stack top on ``trace`` while the count is zero, and its top
   and count in a cycle that takes a redirect.
-- The carry from bit 31 into bit 32 of a counter. No run comes near 2^32
-  events, so ``CNT_HI`` reads zero in every test and the pair is checked
-  for tearing only in its low half.
+- The carry from bit 31 into bit 32 of a counter in simulation. No run
+  comes near 2^32 events, so ``CNT_HI`` reads zero in every test and the
+  pair is checked for tearing only in its low half. The step of the
+  counters, carry and wrap included, is proved instead (``a_counter_step``
+  in ``make formal``).
 
 Readings of the specification
 -----------------------------

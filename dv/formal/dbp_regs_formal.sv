@@ -174,6 +174,30 @@ module dbp_regs_formal
   assert property (@(posedge clk_i)
       !access || (u_regs.access_q.write == apb_pwrite_i && u_regs.access_q.sel == u_regs.setup_sel));
 
+  // Counters add their registered count, with the carry into the high half.
+  // The counters start from any value, so the carry out of bit 31 and the
+  // wrap at bit 63 are inside the proof. Counter 0 takes one event a cycle
+  // and counter 11 up to two.
+  localparam int unsigned NumCheckedCounters = 2;
+  localparam int unsigned CheckedCounter[NumCheckedCounters] = '{0, 11};
+
+  for (genvar c = 0; c < NumCheckedCounters; c++) begin : g_counter_step
+    logic [63:0] value_q;
+    logic [1:0] add_q;
+    logic clear_q;
+
+    always_ff @(posedge clk_i) begin
+      value_q <= u_regs.counter_q[CheckedCounter[c]];
+      add_q   <= u_regs.event_q[CheckedCounter[c]];
+      clear_q <= u_regs.counter_clear;
+    end
+
+    a_counter_step :
+    assert property (@(posedge clk_i)
+        first_q || !rst_n || !rst_n_q
+        || u_regs.counter_q[CheckedCounter[c]] == (clear_q ? 64'd0 : value_q + 64'(add_q)));
+  end
+
   // Reachability of the cases above
   c_unmapped_done :
   cover property (@(posedge clk_i) done && apb_pslverr);
@@ -186,6 +210,9 @@ module dbp_regs_formal
 
   c_write_lost_in_reset :
   cover property (@(posedge clk_i) access && !rst_n && apb_pwrite_i && apb_paddr_i == AddrCtrl);
+
+  c_counter_adds_two :
+  cover property (@(posedge clk_i) rst_n && u_regs.event_q[11] == 2'd2);
 
   c_wait_then_done :
   cover property (@(posedge clk_i) done && wait_q);
