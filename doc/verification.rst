@@ -964,8 +964,8 @@ kept in ``dv/coverage/exclusions.csv``, one point a row, with the text
 that its line must still hold and the reason that no test can reach it.
 An excluded point that a test reaches fails the target.
 
-The last run in which every test passed, on the design without the
-register unit, printed the figures below. All 190 tests passed.
+The last full run, on the complete design, printed the figures below.
+All 233 tests passed, and 107 of the 108 cover points were hit.
 
 .. list-table::
    :header-rows: 1
@@ -974,76 +974,71 @@ register unit, printed the figures below. All 190 tests passed.
      - Lines
      - Branches
    * - ``dbp_bim``
-     - 50 of 51
-     - 19 of 20
+     - 54 of 54
+     - 22 of 22
    * - ``dbp_btb``
      - 199 of 199
-     - 65 of 66
+     - 66 of 66
    * - ``dbp_ftq``
-     - 137 of 137
-     - 71 of 71
+     - 153 of 153
+     - 81 of 81
    * - ``dbp_hist``
      - 77 of 77
      - 32 of 32
    * - ``dbp_hist_fold``
-     - 52 of 55
-     - 5 of 8
+     - 57 of 57
+     - 8 of 8
    * - ``dbp_hist_window``
      - 1 of 1
      - 2 of 2
    * - ``dbp_loop``
-     - 122 of 124
-     - 25 of 27
+     - 137 of 137
+     - 31 of 31
    * - ``dbp_loop_train``
-     - 146 of 146
-     - 40 of 40
+     - 150 of 150
+     - 43 of 43
    * - ``dbp_pkg``
-     - 18 of 24
-     - 0 of 6
+     - 26 of 26
+     - 6 of 6
    * - ``dbp_pred``
-     - 172 of 172
-     - 44 of 44
+     - 180 of 180
+     - 53 of 53
    * - ``dbp_ram_1r1w``
      - 10 of 10
      - 6 of 6
    * - ``dbp_ras``
-     - 194 of 198
-     - 101 of 105
+     - 210 of 210
+     - 113 of 113
+   * - ``dbp_regs``
+     - 110 of 110
+     - 51 of 52
    * - ``dbp_rst_sync``
      - 5 of 5
      - 2 of 2
    * - ``dbp_sweep``
-     - 10 of 10
-     - 6 of 6
+     - 15 of 15
+     - 9 of 9
    * - ``dbp_tage``
-     - 77 of 77
-     - 16 of 18
+     - 82 of 82
+     - 20 of 20
    * - ``dbp_tage_train``
-     - 194 of 205
-     - 57 of 65
+     - 219 of 219
+     - 65 of 65
    * - ``dbp_top``
-     - 18 of 18
+     - 35 of 35
      - none
    * - ``dbp_ubtb``
      - 46 of 46
      - 18 of 18
    * - Block
-     - 1,528 of 1,555 (98.3%)
-     - 509 of 536 (95.0%)
+     - 1,766 of 1,766 (100.0%)
+     - 628 of 629 (99.8%)
 
-Of the 27 points never reached, 22 are function arms that end in
-``return`` (``ctr_step``, ``useful_step``, ``alt_use_step`` and
-``useful_next`` of ``dbp_tage_train``, ``ctr_step`` of ``dbp_bim``,
-``count_step`` of ``dbp_loop``, ``fold_shift`` of ``dbp_hist_fold``,
-``cfi_op`` of ``dbp_ras`` and ``tage_hist_len`` of ``dbp_pkg``). Three
-are the hold arms of the BTB and TAGE lookup registers, whose read enable
-was tied high in that design. The other two were not reached by any
-test: the saturation of a speculative loop count at 1,023 (``count_inc``
-in ``dbp_loop``) and a useful-counter reset raised by slot 1 of a commit
-(``dbp_tage_train``). The run failed on one cover point,
-``tage_useful_reset``, which no top-level test reached. With the register
-unit in the block, the top-level tests do not pass yet, so no full
-figures are given for it.
+The one branch never reached is the carry into the high half of a counter
+in ``dbp_regs``, which needs 2^32 events. It is not excluded, and
+``a_counter_step`` of ``make formal`` proves it. The cover point that was
+not hit, ``tage_alloc_fail_both_slots``, failed that run, and
+``alloc_fail_two_slots`` in ``test_top_review`` was written to reach it.
 
 Formal
 ------

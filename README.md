@@ -72,11 +72,17 @@ describes the pipeline, `doc/verification.rst` the testbench and
 
 `make ci` is the test command. It runs `make lint` (Verilator `-Wall` and
 slang), `make test` (every cocotb test on Verilator, with assertions on),
-`make elab` (the synthesis tool's design rule check) and `make mutants`.
+`make elab` (the synthesis tool's design rule check), `make coverage`
+(line and branch coverage of `rtl/` over the whole suite, with the cover
+points of the test plan), `make formal` (SymbiYosys proofs at small sizes,
+then top-level tests with every bound checker in the team's simulator) and
+`make mutants` (30 one-line faults, each run against its test).
 `.ci/run` installs what these need and calls `make ci`.
 
-`make synth` synthesizes the whole design at the slow corner and
-`make accuracy` runs the accuracy study on the model. Neither is part of
+`make synth` synthesizes the whole design at the slow corner,
+`make accuracy` runs the accuracy study on the model, `make accuracy-rtl`
+the short-trace study on the RTL and `make formal-planted` the deliberate
+faults that show every proved assertion can fire. None of these is part of
 `make ci`.
 
 ## Measured results
@@ -94,6 +100,9 @@ requirement's, and a figure below its target fails its test.
 | Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
 | Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 42.5% fewer conditional mispredictions (100.52 against 174.93 per 1,000 conditional branches) over the first 50,000 instructions of each of the 10 workloads, with the loop predictor off; the model in the same harness gives 43.2% | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
+| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (1,766), 99.8% of branches (628 of 629; the counter carry into bit 32, which is proved instead) | `make coverage` |
+| Mutants | 30 one-line faults, every one killed or at most two waived | 30 of 30 killed, none waived | `make mutants` |
+| Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, and 15 planted faults caught | `make formal`, `make formal-planted` |
 | Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.5 ps of worst setup slack, on the path from a BTB way memory's read register into the loop predictor's s2 lookup register; 191,174 cells including 61 register file macros, 44,289 µm² in all. The netlist before layout buffers its high-fanout nets shows −851 ps. | `make synth` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
@@ -108,21 +117,23 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 190 tests: the top level against the reference model (30
-cases, directed and random on fixed seeds, with backpressure, illegal
-indices, a full queue, back-to-back redirects, reset in mid-traffic and a
-random initial state), the unit testbenches of the fetch target queue and
-TAGE, unit tests of the history manager, loop predictor, return stack and
-memory wrapper, the model's own tests, and one accuracy measurement on the
-RTL. The 28 mutants drawn so far join `make ci` through `make mutants`,
-and every one of them is killed.
+`make test` runs 238 tests: the top level against the reference model
+(38 cases, directed and random on fixed seeds, with backpressure, illegal
+indices, a full queue, back-to-back redirects, reset in mid-traffic, a
+random initial state, enable changes and table flushes under traffic), the
+register and reset tests, the memory read, per-slot event and
+useful-counter reset cases, one RTL accuracy case on a committed short
+trace, the unit testbenches of the fetch target queue and TAGE, unit tests
+of the history manager, loop predictor, return stack and memory wrapper,
+and the model's own tests.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| No coverage or formal targets yet | They join CI once the register unit runs at the top level. |
-| Two of the 30 mutants not drawn | They belong to the register unit. |
 | No layout run | `make pnr`, the equivalence check and the gate-level test are release steps and have not been run. `make synth` gives the layout estimate, and the netlist paths before buffering are far from closing on high-fanout nets. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
+| Mutant rows are 18 control and 12 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
+| Five assertions fire only in the proofs | The planted faults of the pointer order, reservations and progress properties are caught by the testbench's own checks first, which end the simulation before the bound checker fires. The proofs show that each of these assertions fires. |
+| Duplicated restore registers | `dbp_hist` and `dbp_loop` each register the same redirect fields for the cycle of their checkpoint read. |
