@@ -27,6 +27,10 @@ The tables learn only at commit.
    | checkpoints   |      |            | loop predictor 32  |<---+
    +---------------+      +----------->| return stack 16+64 |<---+
                                        +--------------------+
+                 +--------------------------------------------------+
+   APB3 <------->|  registers: enables, table flush, status, errors, |
+                 |  19 event counters of 64 bits                    |
+                 +--------------------------------------------------+
 ```
 
 ## Features
