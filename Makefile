@@ -19,7 +19,7 @@ MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
 .PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl clean
 
-ci: lint test elab formal mutants
+ci: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang
 

@@ -353,8 +353,8 @@ branches labelled ``A`` and ``B``.
        that cancel in the folds of T1 to T5, so that every victim round
        fails to allocate in T6
    * - ``alloc_fail_two_slots``
-     - Two taken pushers, a two-slot pusher and an owner or a victim with
-       two conditional slots in every 229-bit round, on blocks that share
+     - Three taken pushers, a two-slot pusher and an owner or a victim with
+       two conditional slots in every 305-bit round, on blocks that share
        every TAGE index, with copies of each taken bit as in
        ``useful_reset``, so that victim commits fail to allocate for both
        slots

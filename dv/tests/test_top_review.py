@@ -22,19 +22,7 @@ def case_id(case):
     return f"{test}-{program.replace(':', '')}-{seed}"
 
 
-# Cases whose stimulus does not yet reach its cover points
-KNOWN_FAILURES = {
-    "slot_events-alloc_fail_two_slots-906": "the shared slot-0 entries do not yet predict taken at the victim",
-}
-
-
-def case_param(case):
-    reason = KNOWN_FAILURES.get(case_id(case))
-    marks = [pytest.mark.xfail(reason=reason, strict=True)] if reason else []
-    return pytest.param(case, id=case_id(case), marks=marks)
-
-
-@pytest.mark.parametrize("case", [case_param(case) for case in CASES])
+@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
 def test_top_review(top_build, case):  # noqa: F811
     test, program, cycles, seed, cover = case
     run_dir = BUILD_DIR / "runs" / case_id(case)

@@ -1,15 +1,17 @@
 # Failed allocations for both slots of one commit.
 #
-# Two pushers, a two-slot pusher and the owner or the victim run in every
-# 229-bit round, on blocks that share every TAGE index and the T1 to T5 tags.
-# The pushers are taken, so the shared slot-0 entries predict taken. The
-# two-slot pusher is not taken in both slots, keeps the shared slot-1 entries
-# not taken and owns the T6 slot-0 entry. The owner and the victim are not
-# taken in slot 0, where the loop predictor overrides TAGE once confident, and
-# taken in slot 1, and they differ in PC bit 30 only, so in T6 their tags
-# differ. The owner holds the T6 slot-1 entry. Each taken bit is followed by
-# copies whose folds cancel at every width from 8 to 12, as in useful_reset,
-# so every victim round fails to allocate in T6 for both slots.
+# Three taken pushers, a two-slot pusher and the owner or the victim run in
+# every 305-bit round, on blocks that share every TAGE index and the T1 to T5
+# tags. The pushers keep the shared slot-0 entries taken and the two-slot
+# pusher keeps the shared slot-1 entries not taken. The owner and the victim
+# are not taken in slot 0, where the loop predictor overrides TAGE once
+# confident, and taken in slot 1, and they differ in PC bit 30 only, so in T6
+# their tags differ. The owner runs in three rounds of four and holds both T6
+# entries of the row with useful counters that the victim round takes down by
+# one. Each taken bit is followed by copies whose folds cancel at every width
+# from 8 to 12, as in useful_reset. The copies sit in BTB sets away from the
+# cluster, because an eviction there would drop the branches that are taken
+# only once.
 .org 0x80000000
 .entry a1
 
@@ -19,65 +21,30 @@ a1: c.br .next T
 .org 0x00034180
 a2: c.br .next T
     c.j copy2
+.org 0x00054280
+a3: c.br .next T
+    c.j copy3
 .org 0x00044200
 pair: c.br .next first
     c.br .next first
     c.j sel
 
 .org 0x80000100
-sel: c.jr owner,victim period=0,0,1,0,1,0,1,0,1
+sel: c.jr owner,victim period=0,0,0,1
 
 .org 0x00004000
 owner: c.br .next first
     c.br .next T
-    c.j copy3
+    c.j copy4
 .org 0x80014080
 victim: c.br .next first
     c.br .next T
-    c.j copy3
+    c.j copy4
 
-# Copies of the taken bit, then 31 not-taken bits
 .org 0x80002000
 copy1:
-.rept 2
     .at 12
     c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-.endr
-    .at 12
-    c.br .next T
-    c.br .next T
-    c.br .next T
-    c.br .next T
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next T
-    c.br .next T
-    .at 12
-    c.br .next first
-    c.br .next T
-    c.br .next T
-    c.br .next first
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    .at 12
-    c.br .next first
-    c.br .next T
-    c.br .next T
-    c.br .next T
-    .at 12
-    c.br .next T
     c.br .next first
     c.br .next first
     c.br .next first
@@ -87,31 +54,195 @@ copy1:
     c.br .next first
     c.br .next first
     .at 12
-    c.br .next first
     c.br .next T
-    c.br .next first
-    c.br .next first
-.rept 7
+    c.br .next T
+    c.br .next T
+    c.br .next T
     .at 12
     c.br .next first
     c.br .next first
     c.br .next first
     c.br .next first
-.endr
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next T
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
     .at 12
     c.br .next first
     c.j a2
-
-# Copies of the taken bit, then 31 not-taken bits
 .org 0x80003000
 copy2:
-.rept 2
     .at 12
     c.br .next first
     c.br .next first
     c.br .next first
     c.br .next first
-.endr
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next T
+    c.br .next T
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next T
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.j a3
+.org 0x80005000
+copy3:
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
     .at 12
     c.br .next T
     c.br .next T
@@ -157,64 +288,55 @@ copy2:
     c.br .next T
     c.br .next first
     c.br .next first
-.rept 7
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-.endr
     .at 12
     c.br .next first
     c.br .next first
     c.br .next first
     c.br .next first
     .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
     c.br .next first
     c.j pair
-
-# Copies of the taken bit, then 31 not-taken bits
-.org 0x80004000
-copy3:
-.rept 2
+.org 0x80004800
+copy4:
     .at 12
     c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-.endr
-    .at 12
-    c.br .next T
-    c.br .next T
-    c.br .next T
-    c.br .next T
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next T
-    c.br .next T
-    .at 12
-    c.br .next first
-    c.br .next T
-    c.br .next T
-    c.br .next first
-    .at 12
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    c.br .next first
-    .at 12
-    c.br .next first
-    c.br .next T
-    c.br .next T
-    c.br .next T
-    .at 12
-    c.br .next T
     c.br .next first
     c.br .next first
     c.br .next first
@@ -224,17 +346,86 @@ copy3:
     c.br .next first
     c.br .next first
     .at 12
-    c.br .next first
     c.br .next T
-    c.br .next first
-    c.br .next first
-.rept 7
+    c.br .next T
+    c.br .next T
+    c.br .next T
     .at 12
     c.br .next first
     c.br .next first
     c.br .next first
     c.br .next first
-.endr
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next T
+    c.br .next T
+    .at 12
+    c.br .next T
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next T
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    .at 12
+    c.br .next first
+    c.br .next first
+    c.br .next first
+    c.br .next first
     .at 12
     c.br .next first
     c.j a1
+

@@ -76,14 +76,12 @@ describes the pipeline, `doc/verification.rst` the testbench and
 
 `make ci` is the test command. It runs `make lint` (Verilator `-Wall` and
 slang), `make test` (every cocotb test on Verilator, with assertions on),
-`make elab` (the synthesis tool's design rule check), `make formal`
-(SymbiYosys proofs at small sizes, then top-level tests with every bound
-checker in the team's simulator) and `make mutants` (30 one-line faults,
-each run against its test). `.ci/run` installs what these need and calls
-`make ci`. `make coverage` (line and branch coverage of `rtl/` over the
-whole suite, with the cover points of the test plan) is not part of
-`make ci` yet, because one cover point is not reached (see the known
-issues).
+`make elab` (the synthesis tool's design rule check), `make coverage`
+(line and branch coverage of `rtl/` over the whole suite, with the cover
+points of the test plan), `make formal` (SymbiYosys proofs at small sizes,
+then top-level tests with every bound checker in the team's simulator) and
+`make mutants` (30 one-line faults, each run against its test). `.ci/run`
+installs what these need and calls `make ci`.
 
 `make synth` synthesizes the whole design at the slow corner,
 `make accuracy` runs the accuracy study on the model, `make accuracy-rtl`
@@ -123,7 +121,7 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 234 tests, one of them an expected failure (see the known issues): the top level against the reference model
+`make test` runs 234 tests: the top level against the reference model
 (38 cases, directed and random on fixed seeds, with backpressure, illegal
 indices, a full queue, back-to-back redirects, reset in mid-traffic, a
 random initial state, enable changes and table flushes under traffic), the
@@ -143,4 +141,4 @@ and the model's own tests.
 | Mutant rows are 18 control and 12 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
 | Five assertions fire only in the proofs | The planted faults of the pointer order, reservations and progress properties are caught by the testbench's own checks first, which end the simulation before the bound checker fires. The proofs show that each of these assertions fires. |
 | Duplicated restore registers | `dbp_hist` and `dbp_loop` each register the same redirect fields for the cycle of their checkpoint read. |
-| Cover point `tage_alloc_fail_both_slots` not reached, so `make coverage` fails and is not in `make ci` | No top-level stimulus yet makes one commit fail to allocate for both slots. The case `slot_events-alloc_fail_two_slots-906` of `test_top_review` was written for it and is kept as an expected failure: its run stays bit-exact, but the shared slot-0 entries never predict taken at the victim block, so no allocation fails. |
+
