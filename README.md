@@ -104,7 +104,7 @@ requirement's, and a figure below its target fails its test.
 | Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
 | Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 42.5% fewer conditional mispredictions (100.52 against 174.93 per 1,000 conditional branches) over the first 50,000 instructions of each of the 10 workloads, with the loop predictor off; the model in the same harness gives 43.2% | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
-| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (1,766), 99.8% of branches (628 of 629; the counter carry into bit 32, which is proved instead); 107 of 108 cover points, so the target fails | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (1,766), 99.8% of branches (628 of 629; the counter carry into bit 32, which is proved instead); all 108 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, and 15 planted faults caught | `make formal`, `make formal-planted` |
 | Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.5 ps of worst setup slack, on the path from a BTB way memory's read register into the loop predictor's s2 lookup register; 191,174 cells including 61 register file macros, 44,289 µm² in all. The netlist before layout buffers its high-fanout nets shows −851 ps. | `make synth` |
