@@ -2,15 +2,19 @@
 
 # Times are in picoseconds, the unit of the ASAP7 cell libraries
 set clock_port clk_i
+set reset_port rst_ni
 set clock_period 1739
 
 # Share of the period used outside the block on each side of a port
 set port_share_max 0.30
-set port_share_min 0.0
+set port_share_min 0.05
 
 create_clock -name $clock_port -period $clock_period [get_ports $clock_port]
 
-set data_inputs [all_inputs -no_clocks]
+# Time data pins only. The reset is timed once placement has buffered it
+# (syn/reset_timing.tcl), because its unbuffered fanout would dominate every
+# estimate before then.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports $reset_port]]
 
 set_input_delay -max [expr {$port_share_max * $clock_period}] -clock $clock_port $data_inputs
 set_input_delay -min [expr {$port_share_min * $clock_period}] -clock $clock_port $data_inputs

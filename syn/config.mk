@@ -1,0 +1,29 @@
+# Desert-BPU layout on ASAP7
+
+export PLATFORM      = asap7
+export DESIGN_NAME   = dbp_top
+export DESIGN_NICKNAME = dbp
+
+export SDC_FILE      = $(DESIGN_DIR)/dbp.sdc
+
+# Register file macros of the BTB and TAGE tables
+export MACRO_CELLS     = fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
+export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, macros' Liberty last for their nanosecond units
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN      = 2
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Time the reset once it has been buffered
+export POST_RESIZE_TCL = $(DESIGN_DIR)/reset_timing.tcl
