@@ -86,3 +86,4 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include tools/tools.mk
+include tools/pnr.mk
