@@ -390,8 +390,8 @@ an error. Reserved bits read zero and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x44425055
-     - Block identifier
+     - 0x44420100
+     - Block identifier and release
    * - 0x004
      - ``CTRL``
      - RW
@@ -424,6 +424,26 @@ an error. Reserved bits read zero and ignore writes.
      - Counter *n*, bits 63:32, as sampled by the last ``CNT_LO`` read
 
 Counters run from *n* = 0 to 18, so the last mapped address is 0x0D4.
+
+.. list-table:: ``ID``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+     - Meaning
+   * - 7:0
+     - ``MINOR``
+     - 0x00
+     - Minor release number
+   * - 15:8
+     - ``MAJOR``
+     - 0x01
+     - Major release number
+   * - 31:16
+     - ``PART``
+     - 0x4442
+     - Part number of the block
 
 .. list-table:: ``CTRL``
    :header-rows: 1

@@ -17,9 +17,17 @@
 #define DBP_CNT_HI(n)     (DBP_CNT_LO(n) + 0x004u)
 
 /* Reset values */
-#define DBP_ID_VALUE      0x44425055u
+#define DBP_ID_VALUE      0x44420100u
 #define DBP_CTRL_RESET    0x0000000Fu
 #define DBP_STATUS_RESET  0x00000001u
+
+/* ID */
+#define DBP_ID_MINOR_SHIFT 0u
+#define DBP_ID_MINOR_MASK  (0xFFu << DBP_ID_MINOR_SHIFT)
+#define DBP_ID_MAJOR_SHIFT 8u
+#define DBP_ID_MAJOR_MASK  (0xFFu << DBP_ID_MAJOR_SHIFT)
+#define DBP_ID_PART_SHIFT  16u
+#define DBP_ID_PART_MASK   (0xFFFFu << DBP_ID_PART_SHIFT)
 
 /* CTRL */
 #define DBP_CTRL_UBTB_EN_SHIFT 0u

@@ -45,7 +45,11 @@ module dbp_regs
   localparam int unsigned CntStrideShift = 3;
   localparam int unsigned CntHighBit = 2;
 
-  localparam reg_data_t BlockId = 32'h4442_5055;
+  // Block identifier and release
+  localparam logic [15:0] IdPart = 16'h4442;
+  localparam logic [7:0] IdMajor = 8'd1;
+  localparam logic [7:0] IdMinor = 8'd0;
+  localparam reg_data_t BlockId = {IdPart, IdMajor, IdMinor};
 
   // Counters
   localparam int unsigned NumCounters = 19;
