@@ -123,29 +123,87 @@ module dbp_tb
     commit.taken_cfi.target = commit_cfi_target_i;
   end
 
+  // Outputs of the RTL
+  logic              rtl_req_valid;
+  fetch_req_t        rtl_req;
+  logic              rtl_flush_valid;
+  ftq_idx_t          rtl_flush_idx;
+  logic              rtl_redirect_ready;
+  logic              rtl_commit_ready;
+  logic       [31:0] rtl_apb_prdata;
+  logic              rtl_apb_pready;
+  logic              rtl_apb_pslverr;
+
   dbp_top u_dut (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
-      .bpu_ifu_req_valid_o     (req_valid_o),
+      .bpu_ifu_req_valid_o     (rtl_req_valid),
       .ifu_bpu_req_ready_i     (req_ready_i),
-      .bpu_ifu_req_o           (fetch_req),
-      .bpu_ifu_flush_valid_o   (flush_valid_o),
-      .bpu_ifu_flush_idx_o     (flush_idx_o),
+      .bpu_ifu_req_o           (rtl_req),
+      .bpu_ifu_flush_valid_o   (rtl_flush_valid),
+      .bpu_ifu_flush_idx_o     (rtl_flush_idx),
       .exu_bpu_redirect_valid_i(redirect_valid_i),
-      .bpu_exu_redirect_ready_o(redirect_ready_o),
+      .bpu_exu_redirect_ready_o(rtl_redirect_ready),
       .exu_bpu_redirect_i      (redirect),
       .rob_bpu_commit_valid_i  (commit_valid_i),
-      .bpu_rob_commit_ready_o  (commit_ready_o),
+      .bpu_rob_commit_ready_o  (rtl_commit_ready),
       .rob_bpu_commit_i        (commit),
       .apb_psel_i              (apb_psel_i),
       .apb_penable_i           (apb_penable_i),
       .apb_pwrite_i            (apb_pwrite_i),
       .apb_paddr_i             (apb_paddr_i),
       .apb_pwdata_i            (apb_pwdata_i),
-      .apb_prdata_o            (apb_prdata_o),
-      .apb_pready_o            (apb_pready_o),
-      .apb_pslverr_o           (apb_pslverr_o)
+      .apb_prdata_o            (rtl_apb_prdata),
+      .apb_pready_o            (rtl_apb_pready),
+      .apb_pslverr_o           (rtl_apb_pslverr)
   );
+
+`ifdef DBP_NETLIST
+  // The netlist has no observation points, so they still come from the RTL
+  // beside it. The ports are the netlist's, compared with the RTL's.
+  dbp_tb_netlist u_netlist (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_ready_i         (req_ready_i),
+      .redirect_valid_i    (redirect_valid_i),
+      .redirect_i          (redirect),
+      .commit_valid_i      (commit_valid_i),
+      .commit_i            (commit),
+      .apb_psel_i          (apb_psel_i),
+      .apb_penable_i       (apb_penable_i),
+      .apb_pwrite_i        (apb_pwrite_i),
+      .apb_paddr_i         (apb_paddr_i),
+      .apb_pwdata_i        (apb_pwdata_i),
+      .rtl_req_valid_i     (rtl_req_valid),
+      .rtl_req_i           (rtl_req),
+      .rtl_flush_valid_i   (rtl_flush_valid),
+      .rtl_flush_idx_i     (rtl_flush_idx),
+      .rtl_redirect_ready_i(rtl_redirect_ready),
+      .rtl_commit_ready_i  (rtl_commit_ready),
+      .rtl_apb_prdata_i    (rtl_apb_prdata),
+      .rtl_apb_pready_i    (rtl_apb_pready),
+      .rtl_apb_pslverr_i   (rtl_apb_pslverr),
+      .req_valid_o         (req_valid_o),
+      .req_o               (fetch_req),
+      .flush_valid_o       (flush_valid_o),
+      .flush_idx_o         (flush_idx_o),
+      .redirect_ready_o    (redirect_ready_o),
+      .commit_ready_o      (commit_ready_o),
+      .apb_prdata_o        (apb_prdata_o),
+      .apb_pready_o        (apb_pready_o),
+      .apb_pslverr_o       (apb_pslverr_o)
+  );
+`else
+  assign req_valid_o      = rtl_req_valid;
+  assign fetch_req        = rtl_req;
+  assign flush_valid_o    = rtl_flush_valid;
+  assign flush_idx_o      = rtl_flush_idx;
+  assign redirect_ready_o = rtl_redirect_ready;
+  assign commit_ready_o   = rtl_commit_ready;
+  assign apb_prdata_o     = rtl_apb_prdata;
+  assign apb_pready_o     = rtl_apb_pready;
+  assign apb_pslverr_o    = rtl_apb_pslverr;
+`endif
 
   // Unpack the fetch request
   assign req_idx_o                  = fetch_req.idx;
