@@ -87,3 +87,4 @@ clean:
 
 include tools/tools.mk
 include tools/pnr.mk
+include tools/gates.mk
