@@ -88,3 +88,4 @@ clean:
 include tools/tools.mk
 include tools/pnr.mk
 include tools/gates.mk
+include tools/eqcheck.mk

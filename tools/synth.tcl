@@ -31,7 +31,8 @@ set_reset_inputs rst_ni
 link_design $top
 read_sdc $sdc
 
-synthesize
+# Keep the inner stages, which guide the equivalence check
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # Report area and the worst paths
