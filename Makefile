@@ -9,7 +9,7 @@ TOP       := dbp_top
 RTL_LIST  := rtl/dbp.f
 
 # Register file macros, modeled for simulation and kept as black boxes elsewhere
-MACRO_CELLS  := fakeregfile_128x64 fakeregfile_64x64
+MACRO_CELLS  := fakeregfile_64x64
 MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/macros/$(cell).v)
 
 TEST_JOBS ?= auto

@@ -191,13 +191,13 @@ Memories
      - Implementation
    * - BTB ways (4)
      - 512 x 63
-     - 4 register file macros of 128 x 64 each
+     - 8 register file macros of 64 x 64 each
    * - Bimodal
      - 512 x 32
-     - 4 macros of 128 x 64
+     - 8 macros of 64 x 64
    * - TAGE tables (6)
      - 512 x 22 to 32
-     - 4 macros of 128 x 64 each
+     - 8 macros of 64 x 64 each
    * - FTQ training meta
      - 64 x meta width
      - macros of 64 x 64
@@ -209,7 +209,7 @@ Memories
      - 6 macros of 64 x 64
 
 The wrapper keeps arrays of up to 4,096 bits in flops and maps larger ones
-to the ASAP7 ``fakeregfile`` macros, which have one read and one write
+to the ASAP7 ``fakeregfile_64x64`` macros, which have one read and one write
 port and a bit write mask. A read and a write of one row in the same cycle
 return the old row. The project's own simulation models of the macros are
 in ``dv/macros``.

@@ -2,7 +2,6 @@
 -f rtl/dbp.f
 
 // Register file macro models
-dv/macros/fakeregfile_128x64.v
 dv/macros/fakeregfile_64x64.v
 
 // Netlist comparison and testbench top

@@ -18,9 +18,9 @@ SEED = 1931
 # Depth, width and the storage each shape must map to
 SHAPES = [
     (64, 32, "flop"),
-    (512, 63, "macro128"),
-    (256, 32, "macro128"),
-    (64, 168, "macro64"),
+    (512, 63, "macro"),
+    (256, 32, "macro"),
+    (64, 168, "macro"),
 ]
 
 
@@ -29,7 +29,6 @@ def test_ram(depth, width, mapping):
     build_dir = BUILD_ROOT / "tests" / f"ram_{depth}x{width}"
     sources = [
         ROOT / "rtl" / "common" / "dbp_ram_1r1w.sv",
-        ROOT / "dv" / "macros" / "fakeregfile_128x64.v",
         ROOT / "dv" / "macros" / "fakeregfile_64x64.v",
     ]
     print(f"building {depth} x {width} in {build_dir}")

@@ -20,8 +20,11 @@ module dbp_ram_1r1w #(
   localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
 
   // Macro tiling
+  // Only the 64-row macro is used. The M4 power straps of the 128-row macro
+  // end 24 nm from its signal pins, and the router left hundreds of spacing
+  // violations at every such macro.
   localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroDepth = (Depth % 128 == 0) ? 128 : 64;
+  localparam int unsigned MacroDepth = 64;
   localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Banks = Depth / MacroDepth;
   localparam int unsigned BankWidth = (Banks > 1) ? $clog2(Banks) : 1;
@@ -34,7 +37,7 @@ module dbp_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
 
-    if (Depth % 128 != 0 && Depth != 64) begin : g_bad_shape
+    if (Depth % MacroDepth != 0) begin : g_bad_shape
       $error("dbp_ram_1r1w: no macro tiling for Depth %0d", Depth);
     end
 
@@ -60,58 +63,52 @@ module dbp_ram_1r1w #(
     end else begin : g_banks
       logic [BankWidth-1:0] rd_bank;
       logic [BankWidth-1:0] wr_bank;
-      logic [BankWidth-1:0] rd_bank_q;
+      logic [Banks-1:0] rd_bank_sel;
+      logic [Banks-1:0] rd_bank_sel_q;
 
       assign rd_bank = rd_addr_i[AddrWidth-1:MacroAddrWidth];
       assign wr_bank = wr_addr_i[AddrWidth-1:MacroAddrWidth];
 
       // Decode the bank enables
       for (genvar bank = 0; bank < Banks; bank++) begin : g_bank_en
-        assign bank_rd_en[bank] = rd_en_i && (rd_bank == BankWidth'(bank));
-        assign bank_wr_en[bank] = wr_en_i && (wr_bank == BankWidth'(bank));
+        assign rd_bank_sel[bank] = rd_bank == BankWidth'(bank);
+        assign bank_rd_en[bank]  = rd_en_i && rd_bank_sel[bank];
+        assign bank_wr_en[bank]  = wr_en_i && (wr_bank == BankWidth'(bank));
       end
 
-      // Remember the bank of the last read
+      // Remember the bank of the last read, decoded. The select fans out to
+      // every data bit, so a decode behind the flops would sit on the read path.
       always_ff @(posedge clk_i) begin
         if (rd_en_i) begin
-          rd_bank_q <= rd_bank;
+          rd_bank_sel_q <= rd_bank_sel;
         end
       end
 
       // Only the bank that was read drives the output, and every bank holds its
       // data while not read, so the selected word stays until the next read.
-      assign rd_data_pad = bank_rd_data[rd_bank_q];
+      always_comb begin
+        rd_data_pad = '0;
+        for (int unsigned bank = 0; bank < Banks; bank++) begin
+          rd_data_pad |= {PadWidth{rd_bank_sel_q[bank]}} & bank_rd_data[bank];
+        end
+      end
     end
 
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       logic [PadWidth-1:0] rd_data_row;
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
-        if (MacroDepth == 128) begin : g_deep
-          fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (bank_rd_en[bank]),
-            .raddr_in (macro_rd_addr),
-            .rdata_out(rd_data_row[column*MacroWidth+:MacroWidth]),
-            .wclk     (clk_i),
-            .wen_in   (bank_wr_en[bank]),
-            .waddr_in (macro_wr_addr),
-            .wdata_in (wr_data_pad[column*MacroWidth+:MacroWidth]),
-            .wmask_in (wr_mask_pad[column*MacroWidth+:MacroWidth])
-          );
-        end else begin : g_shallow
-          fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (bank_rd_en[bank]),
-            .raddr_in (macro_rd_addr),
-            .rdata_out(rd_data_row[column*MacroWidth+:MacroWidth]),
-            .wclk     (clk_i),
-            .wen_in   (bank_wr_en[bank]),
-            .waddr_in (macro_wr_addr),
-            .wdata_in (wr_data_pad[column*MacroWidth+:MacroWidth]),
-            .wmask_in (wr_mask_pad[column*MacroWidth+:MacroWidth])
-          );
-        end
+        fakeregfile_64x64 u_macro (
+          .rclk     (clk_i),
+          .ren_in   (bank_rd_en[bank]),
+          .raddr_in (macro_rd_addr),
+          .rdata_out(rd_data_row[column*MacroWidth+:MacroWidth]),
+          .wclk     (clk_i),
+          .wen_in   (bank_wr_en[bank]),
+          .waddr_in (macro_wr_addr),
+          .wdata_in (wr_data_pad[column*MacroWidth+:MacroWidth]),
+          .wmask_in (wr_mask_pad[column*MacroWidth+:MacroWidth])
+        );
       end
 
       assign bank_rd_data[bank] = rd_data_row;

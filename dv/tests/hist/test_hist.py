@@ -22,7 +22,6 @@ def test_hist():
     sources = [
         ROOT / "rtl" / "dbp_pkg.sv",
         ROOT / "rtl" / "common" / "dbp_ram_1r1w.sv",
-        ROOT / "dv" / "macros" / "fakeregfile_128x64.v",
         ROOT / "dv" / "macros" / "fakeregfile_64x64.v",
         ROOT / "rtl" / "dbp_hist_window.sv",
         ROOT / "rtl" / "dbp_hist_fold.sv",

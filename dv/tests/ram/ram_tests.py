@@ -111,13 +111,12 @@ async def mapping(dut):
 
     assert hasattr(dut, "g_macro"), "macro array missing"
     assert not hasattr(dut, "g_flop"), "flop array built for a large memory"
-    tile_depth = 128 if expected == "macro128" else 64
-    branch = "g_deep" if tile_depth == 128 else "g_shallow"
+    tile_depth = 64
     banks = depth // tile_depth
     columns = (width + 63) // 64
     for bank in range(banks):
         for column in range(columns):
-            tile = getattr(dut.g_macro.g_bank[bank].g_column[column], branch)
+            tile = dut.g_macro.g_bank[bank].g_column[column]
             assert hasattr(tile, "u_macro"), f"tile {bank},{column} missing"
     dut._log.info("found %d banks of %d columns", banks, columns)
 
