@@ -479,6 +479,75 @@ with tags that differ only in PC bit 30. The reset comes after about
 history bits. With ``-n 2`` the five cases take about a minute and a
 half, of which ``useful_reset`` takes about 45 seconds.
 
+Requests that meet
+------------------
+
+These tests run from ``dv/tests/test_top_meet.py`` on the build of
+``test_top.py``::
+
+    python3 -m pytest -n 2 dv/tests/test_top_meet.py
+
+They drive the requests that meet on one entry, row or port, as listed
+in :doc:`interface` (Requests that meet, Redirect and Table flush), and
+the bench checks every outcome as in the other tests.
+Where chance alone would seldom line two requests up, the harness moves a
+planned redirect or commit by a few cycles, or adds a legal one, and it
+counts every meeting as a cover point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - What it drives
+   * - ``meetings``
+     - Random programs 51 and 54, 15,000 cycles each
+     - Redirects in the cycle of an s2 override, fetch requests taken in
+       the cycle of a flush, and commits of one row in consecutive cycles.
+       After half of the commits of a mispredicted conditional branch, a
+       confirming redirect of a younger entry is planned for the next
+       cycle, so that its restore meets the commit's u2 (return-stack
+       positions of the committed entry and loop allocations).
+   * - ``last_entry``
+     - ``tight_loop``, 10,000 cycles
+     - A full queue as in ``queue_full``. Half of the redirects of the
+       block that took the last entry come with the oldest entry's commit,
+       so the corrected block fires in the next cycle, and the others wait
+       for a commit.
+   * - ``flush_edges``
+     - Random program 53, 12,000 cycles
+     - Table flushes whose sweep starts next to a redirect (two cycles and
+       one cycle after it, in its cycle and one cycle before it) or a
+       commit (u2 in the last cycle before the sweep, so that u3 meets its
+       first cycle, and u2 in the first cycle). Flushes are also written
+       twice during the initialization sweep, in the last cycle of a flush
+       sweep, in the first cycle after one, and in the first ready cycle
+       after a reset, where the flush meets the start.
+
+Cases from long runs
+--------------------
+
+``dv/tests/test_top_soak.py`` keeps short cases of failures that runs on
+new seeds found, each with its program, seeds and random initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it keeps
+   * - ``reset_traffic-random1056-20060-randinit4009``,
+       ``reset_first_access-random1100-20129-randinit4012``
+     - Random initial states whose reset input starts low. The harness
+       now raises the reset input and lowers it again before the first
+       clock edge, so that the asynchronous reset has an edge to act on.
+       Without it, ``a_folds_match_history`` fired on the first edge.
+   * - ``stream-random1201-20201-randinit4101``
+     - A random initial state whose clock input starts high. The
+       simulator then gave a clock edge at time zero, before any input was
+       driven, and ``a_reset_drops_transfer`` of the register checker fired
+       there with no history for ``$past``. The testbench top now holds the
+       design's clock low until the first falling edge of its clock input.
+
 Register tests
 --------------
 
@@ -923,6 +992,35 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
        ``flush_commit_untrained``
      - A commit of an entry predicted before the last sweep, taken during
        it or after it, and a commit that does not train
+   * - ``redirect_meets_override``
+     - A redirect in the cycle in which the block in s2 has a final
+       prediction that differs from the guess seen in its request
+   * - ``request_meets_override_flush``
+     - A fetch request taken in the cycle of the flush after an override
+   * - ``last_entry_redirect_meets_commit``
+     - A redirect of the block in the 64th live entry, taken with a commit
+   * - ``consecutive_commits_bim_row``, ``consecutive_commits_bim_counter``,
+       ``consecutive_commits_btb_row``, ``consecutive_commits_tage_row``
+     - Commits in consecutive cycles that write one bimodal row, one
+       bimodal counter, one BTB set or one TAGE row
+   * - ``ras_restore_meets_commit``, ``loop_alloc_meets_restore``
+     - A commit whose u2 comes in the cycle of a restore, where the
+       restored stack reaches the committing entry's slot, or where the
+       commit allocates a loop entry
+   * - ``flush_redirect_two_before_sweep``, ``flush_redirect_before_sweep``,
+       ``flush_redirect_at_sweep``, ``flush_redirect_after_sweep``
+     - A redirect taken two cycles or one cycle before a sweep starts, in
+       its first cycle, or in its second
+   * - ``flush_u3_meets_sweep``, ``flush_u3_meets_sweep_edge_row``,
+       ``flush_u2_at_sweep``
+     - A commit that trains with its u3 write in the first cycle of a
+       sweep, one of them on BTB set or bimodal row 0 or 511, and a
+       commit whose u2 is in that cycle, so that it does not train
+   * - ``flush_in_reset_sweep``, ``flush_last_busy_cycle``,
+       ``flush_first_idle_cycle``, ``flush_meets_start``
+     - A flush written during the initialization sweep, in the last cycle
+       of a flush sweep, in the first cycle after one, and in the first
+       ready cycle after reset, the cycle of the start
 
 Coverage
 --------

@@ -99,6 +99,20 @@ module dbp_tb
   trace_t      trace;
   final_pred_t final_pred;
 
+  // Hold the design's clock low until the first falling edge of clk_i. A
+  // random initial value of clk_i would otherwise give a clock edge at time
+  // zero, before any input is driven, and fire the bound checkers there.
+  logic dut_clk;
+  bit   clock_running;
+
+  initial clock_running = 1'b0;
+
+  always @(negedge clk_i) begin
+    clock_running <= 1'b1;
+  end
+
+  assign dut_clk = clk_i && clock_running;
+
   // Pack the inputs
   always_comb begin
     redirect        = '0;
@@ -135,7 +149,7 @@ module dbp_tb
   logic              rtl_apb_pslverr;
 
   dbp_top u_dut (
-      .clk_i                   (clk_i),
+      .clk_i                   (dut_clk),
       .rst_ni                  (rst_ni),
       .bpu_ifu_req_valid_o     (rtl_req_valid),
       .ifu_bpu_req_ready_i     (req_ready_i),
@@ -162,7 +176,7 @@ module dbp_tb
   // The netlist has no observation points, so they still come from the RTL
   // beside it. The ports are the netlist's, compared with the RTL's.
   dbp_tb_netlist u_netlist (
-      .clk_i               (clk_i),
+      .clk_i               (dut_clk),
       .rst_ni              (rst_ni),
       .req_ready_i         (req_ready_i),
       .redirect_valid_i    (redirect_valid_i),

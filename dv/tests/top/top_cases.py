@@ -56,7 +56,12 @@ class Harness:
 
     async def power_on(self, reset_cycles=4):
         self.ports.idle()
+
+        # Give reset an edge to act on before the first clock edge, because the flops can start random
+        self.dut.rst_ni.value = 1
+        await Timer(1, unit="ps")
         self.dut.rst_ni.value = 0
+        await Timer(1, unit="ps")
         cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_PS, unit="ps").start())
         self.bench.reset_asserted(0)
         await self.run(reset_cycles)

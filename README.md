@@ -121,15 +121,16 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 234 tests: the top level against the reference model
+`make test` runs 241 tests: the top level against the reference model
 (38 cases, directed and random on fixed seeds, with backpressure, illegal
 indices, a full queue, back-to-back redirects, reset in mid-traffic, a
 random initial state, enable changes and table flushes under traffic), the
 register and reset tests, the memory read, per-slot event and
-useful-counter reset cases, one RTL accuracy case on a committed short
-trace, the unit testbenches of the fetch target queue and TAGE, unit tests
-of the history manager, loop predictor, return stack and memory wrapper,
-and the model's own tests.
+useful-counter reset cases, requests that meet on one entry, row or port,
+cases kept from long runs on new seeds, one RTL accuracy case on a
+committed short trace, the unit testbenches of the fetch target queue and
+TAGE, unit tests of the history manager, loop predictor, return stack and
+memory wrapper, and the model's own tests.
 
 ## Known issues
 
