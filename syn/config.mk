@@ -6,8 +6,8 @@ export DESIGN_NICKNAME = dbp
 
 export SDC_FILE      = $(DESIGN_DIR)/dbp.sdc
 
-# Register file macros of the BTB and TAGE tables
-export MACRO_CELLS     = fakeregfile_128x64 fakeregfile_64x64
+# Register file macros of the tables, checkpoints and training meta
+export MACRO_CELLS     = fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
 export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -19,11 +19,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Leave room beside the macros for their pins, which all lie on one edge
+# in M4, about three tracks apart
+export MACRO_PLACE_HALO = 10 4
 
-# Time the reset once it has been buffered
+# Time the reset once it has been buffered, and write the sign-off figures
 export POST_RESIZE_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_report.tcl
