@@ -6,7 +6,8 @@ PNR_CORES ?= $(shell nproc)
 PNR_FLOW := $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_DIR) \
   OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR))/$(TOP).v
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR))/$(TOP).v \
+  POST_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl)
 
 .PHONY: pnr pnr-flow pnr-check
 
