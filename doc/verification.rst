@@ -1069,7 +1069,7 @@ that its line must still hold and the reason that no test can reach it.
 An excluded point that a test reaches fails the target.
 
 The last full run, on the complete design, printed the figures below.
-All 234 tests passed, and all 108 cover points were hit.
+All 241 tests passed, and all 128 cover points were hit.
 
 .. list-table::
    :header-rows: 1
@@ -1108,7 +1108,7 @@ All 234 tests passed, and all 108 cover points were hit.
      - 180 of 180
      - 53 of 53
    * - ``dbp_ram_1r1w``
-     - 10 of 10
+     - 14 of 14
      - 6 of 6
    * - ``dbp_ras``
      - 210 of 210
@@ -1135,7 +1135,7 @@ All 234 tests passed, and all 108 cover points were hit.
      - 46 of 46
      - 18 of 18
    * - Block
-     - 1,766 of 1,766 (100.0%)
+     - 1,770 of 1,770 (100.0%)
      - 628 of 629 (99.8%)
 
 The one branch never reached is the carry into the high half of a counter
@@ -1315,6 +1315,28 @@ In the simulator, the testbench ends a test at the first check of its
 own that fails. It catches the planted faults of the pointer order, the
 reservations and the progress properties before the checkers fire, so
 those rows run in the proofs only.
+
+Netlist checks
+--------------
+
+The release steps check the netlists as well as the RTL. ``make gate-test``
+runs ``top_regs.counters_model`` (program ``random:34``, seed 706) for
+3,000 cycles on the synthesized netlist with the ASAP7 cell models and no
+delays, in the team's simulator with unknown values. The netlist has none of
+the observation points on ``trace``, so the RTL runs beside it on the same
+inputs and supplies them. Every port that the bench checks against the
+model comes from the netlist, and ``dv/gates/dbp_tb_netlist.sv`` also
+compares each netlist output with the RTL's at every falling edge.
+
+``make gate-reset`` starts the netlist alone from unknown values
+(``dv/gates/dbp_gate_reset_tb.sv``). It checks in every cycle, during reset
+and for 764 cycles after it, that the fetch request valid, the flush valid,
+both readys, ``apb_pready_o`` and ``apb_pslverr_o`` are known, that the
+readys rise in the cycle after the initialization sweep, and that the first
+fetch request after a start redirect has the start PC.
+
+``make eqcheck`` proves the routed netlist of ``make pnr`` equal to the RTL,
+with the register file macros compared at their pins.
 
 What is not checked
 -------------------

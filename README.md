@@ -7,6 +7,10 @@ instruction fetch through a 64-entry fetch target queue, and recovers its
 global history, return stack and loop counts exactly after every redirect.
 The tables learn only at commit.
 
+This is release 1.0. The `ID` register reads 0x44420100: part 0x4442,
+release 1.0. The whole block is placed and routed on ASAP7 at 575 MHz with
+positive setup and hold slack at the slow and fast corners.
+
 ```
                  +--------------------------------------------------+
    redirect ---->|  FTQ: 64 entries, BPU / fetch / commit pointers  |----> fetch request
@@ -69,7 +73,7 @@ describes the pipeline, `doc/verification.rst` the testbench and
 | `dv/` | Reference model, testbenches, checkers, macro models, mutants, accuracy study |
 | `dv/tests/cases/` | Programs and streams the project writes |
 | `doc/` | Specification and user guide (reStructuredText) |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints, layout configuration and hooks, and the layout sign-off check |
 | `tools/` | Everything that names the team's synthesis, layout, simulation and equivalence tools; see `tools/README.rst` |
 
 ## Running
@@ -82,6 +86,17 @@ points of the test plan), `make formal` (SymbiYosys proofs at small sizes,
 then top-level tests with every bound checker in the team's simulator) and
 `make mutants` (30 one-line faults, each run against its test). `.ci/run`
 installs what these need and calls `make ci`.
+
+The release steps run outside `make ci`. `make pnr` synthesizes the whole
+block and takes it through placement, clock tree, routing and extraction
+with the stock OpenROAD-flow-scripts for ASAP7, from `syn/config.mk` and
+`syn/dbp.sdc`. `syn/pnr_check.py` then fails on a missing report or
+section, an unparsed line, an unrouted net, a router DRC violation or a
+negative setup or hold slack at either corner. `make eqcheck` proves the
+routed netlist equal to the RTL, `make gate-test` runs one top-level test on
+the synthesized netlist, and `make gate-reset` starts that netlist from
+unknown values and checks its control outputs through reset.
+`tools/README.rst` tells which tool runs each step.
 
 `make synth` synthesizes the whole design at the slow corner,
 `make accuracy` runs the accuracy study on the model, `make accuracy-rtl`
@@ -104,10 +119,17 @@ requirement's, and a figure below its target fails its test.
 | Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
 | Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 42.5% fewer conditional mispredictions (100.52 against 174.93 per 1,000 conditional branches) over the first 50,000 instructions of each of the 10 workloads, with the loop predictor off; the model in the same harness gives 43.2% | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
-| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (1,766), 99.8% of branches (628 of 629; the counter carry into bit 32, which is proved instead); all 108 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (1,770), 99.8% of branches (628 of 629; the counter carry into bit 32, which is proved instead); all 128 cover points hit | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, and 15 planted faults caught | `make formal`, `make formal-planted` |
-| Clock | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.5 ps of worst setup slack, on the path from a BTB way memory's read register into the loop predictor's s2 lookup register; 191,174 cells including 61 register file macros, 44,289 µm² in all. The netlist before layout buffers its high-fanout nets shows −851 ps. | `make synth` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 105.2 ps of worst setup slack, on the path from a BTB way memory's read-bank select into the loop predictor's s2 lookup register; 194,535 cells including 105 register file macros, 52,542 µm² in all | `make synth` |
+| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +192.7 ps, worst hold slack +50.2 ps, after extraction | `make pnr` |
+| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +357.0 ps, worst hold slack +12.6 ps | `make pnr` |
+| Routing | every net routed, no router DRC violation | 223,998 signal nets, none unrouted, 0 violations | `make pnr` |
+| Layout size | (reported, no target) | 220,592 cells and 105 register file macros (fakeregfile_64x64), 55,264 µm² of cells and macros on a 347 × 347 µm die at 45% utilization | `make pnr` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 191 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make eqcheck` |
+| Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_regs.counters_model` on `random:34`, seed 706, for 3,000 cycles: passed, with 2,151 blocks, 409 commits, 171 redirects and 132 overrides checked against the model, every counter equal to the model's, and 0 output mismatches against the RTL run beside it | `make gate-test` |
+| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o` and `apb_pslverr_o` known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep | `make gate-reset` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
 for bit in every top-level test. `make accuracy-rtl` runs the RTL with its
@@ -136,7 +158,8 @@ memory wrapper, and the model's own tests.
 
 | Item | Reason |
 |---|---|
-| No layout run | `make pnr`, the equivalence check and the gate-level test are release steps and have not been run. `make synth` gives the layout estimate, and the netlist paths before buffering are far from closing on high-fanout nets. |
+| Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
+| Gate-level test runs beside the RTL for 3,000 cycles | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the run is cut from 15,000 cycles. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
 | Mutant rows are 18 control and 12 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
