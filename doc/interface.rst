@@ -228,13 +228,13 @@ bits, ``redirect_t`` 55 bits and ``commit_t`` 69 bits.
      - Conditional branch
    * - 2
      - ``CfiJump``
-     - ``jal`` or ``jalr`` that neither links nor returns
+     - ``jal`` whose destination is neither ``x1`` nor ``x5``
    * - 3
      - ``CfiIjump``
      - ``jalr`` that neither links nor returns
    * - 4
      - ``CfiCall``
-     - ``jal`` or ``jalr`` whose destination is ``x1`` or ``x5``
+     - ``jal`` whose destination is ``x1`` or ``x5``
    * - 5
      - ``CfiRet``
      - ``jalr`` whose source is ``x1`` or ``x5`` and destination is
@@ -243,9 +243,17 @@ bits, ``redirect_t`` 55 bits and ``commit_t`` 69 bits.
      - ``CfiPopPush``
      - ``jalr`` with both, source and destination different link
        registers
+   * - 7
+     - ``CfiIcall``
+     - ``jalr`` whose destination is ``x1`` or ``x5`` and that is not a
+       pop-then-push (its source is another register, or the same link
+       register)
 
 The kinds follow the return-address hints of the ``jalr`` section in the
-RISC-V unprivileged ISA manual (Volume I, "Unconditional Jumps").
+RISC-V unprivileged ISA manual (Volume I, "Unconditional Jumps"). No two
+kinds cover the same instruction. Compressed forms take the kind of the
+instruction they expand to (``c.j`` is a jump, ``c.jr`` an indirect jump
+or a return, ``c.jalr`` an indirect call or a pop-then-push).
 
 Fetch request
 -------------
@@ -395,7 +403,7 @@ an error. Reserved bits read zero and ignore writes.
    * - 0x004
      - ``CTRL``
      - RW
-     - 0x0000000F
+     - 0x0000001F
      - Enables and counter freeze
    * - 0x008
      - ``CMD``
@@ -423,7 +431,7 @@ an error. Reserved bits read zero and ignore writes.
      - 0x00000000
      - Counter *n*, bits 63:32, as sampled by the last ``CNT_LO`` read
 
-Counters run from *n* = 0 to 18, so the last mapped address is 0x0D4.
+Counters run from *n* = 0 to 23, so the last mapped address is 0x0FC.
 
 .. list-table:: ``ID``
    :header-rows: 1
@@ -468,6 +476,10 @@ Counters run from *n* = 0 to 18, so the last mapped address is 0x0D4.
      - ``RAS_EN``
      - 1
      - The return stack predicts and follows calls and returns
+   * - 4
+     - ``ITP_EN``
+     - 1
+     - The indirect target predictor predicts and trains
    * - 8
      - ``FREEZE``
      - 0
@@ -532,7 +544,7 @@ stays set and takes the new index.
 Enables
 ~~~~~~~
 
-Each block takes the four enables of ``CTRL`` as they are in the cycle it
+Each block takes the five enables of ``CTRL`` as they are in the cycle it
 leaves stage s0 and reserves its queue entry, and keeps them until it
 commits or is squashed. A write therefore applies to every block that
 reserves its entry after the write's access phase, and to no block
@@ -566,6 +578,13 @@ before.
        of stack from its snapshot and applies no operation.
      - The committed stack is not changed. A pop finding the stack empty
        is not an underflow.
+   * - ITP
+     - The ITP memories are not read, an indirect slot takes the BTB
+       target, and the block records an all-zero ITP meta. The path
+       history and the ITP's folded histories still shift, so they are
+       exact when the ITP is enabled again.
+     - No ITP entry, useful bit, allocation, failed allocation or LFSR
+       change.
 
 The main BTB and the bimodal base cannot be disabled.
 
@@ -575,9 +594,11 @@ Table flush
 Writing ``CMD.FLUSH`` reruns the initialization sweep over every table:
 the main BTB with its replacement state and recent-allocation buffer, the
 micro-BTB, the bimodal base, the tagged tables with their useful counters,
-the alternate-use counter and the failed-allocation counter, and the loop
-predictor's entries with their speculative counts. The allocation LFSR, the global history and the
-return stack are left alone. For a write whose access phase is in cycle
+the alternate-use counter and the failed-allocation counter, the ITP
+tables with their useful bits and the ITP's failed-allocation counter,
+and the loop predictor's entries with their speculative counts. Both
+allocation LFSRs (TAGE's and the ITP's), the global history, the path
+history and the return stack are left alone. For a write whose access phase is in cycle
 *W*, the sweep runs from cycle *S* = *W* + 2 for 512 cycles, and
 ``STATUS.BUSY`` reads 1 from *S* until the sweep ends.
 
@@ -622,8 +643,9 @@ cycle *W* and earlier that are not yet counted are lost.
      - Overrides of the micro-BTB's guess in s2
    * - 2 to 8
      - ``REDIRECTS[k]``
-     - Redirects taken and not dropped, by ``kind`` = *k* = *n* − 2. The
-       start counts by its ``kind`` field.
+     - Redirects taken and not dropped, by ``kind`` = *k* = *n* − 2 for
+       kinds 0 to 6 (kind 7 is counter 19). The start counts by its
+       ``kind`` field.
    * - 9
      - ``COMMITS``
      - Commits taken and not dropped
@@ -655,6 +677,22 @@ cycle *W* and earlier that are not yet counted are lost.
    * - 18
      - ``COMMIT_ERRORS``
      - Commits dropped
+   * - 19
+     - ``REDIRECTS[7]``
+     - Redirects taken and not dropped of ``kind`` 7 (``CfiIcall``)
+   * - 20
+     - ``ITP_PROVIDED``
+     - Blocks written in s3 that end with their indirect slot, taken to a
+       target that the ITP gave from a tagged table
+   * - 21
+     - ``ITP_ALLOCS``
+     - ITP entries allocated, at most one per commit
+   * - 22
+     - ``ITP_ALLOC_FAILS``
+     - ITP allocations that found no candidate
+   * - 23
+     - ``ITP_USEFUL_RESETS``
+     - Resets of every ITP useful bit
 
 The C header ``include/dbp_regs.h`` gives the map as offsets, bit masks and
 counter numbers.
@@ -696,3 +734,18 @@ Requests that meet
    * - The first cycle after the sweep
      - Both ready signals are high, and a redirect in that cycle is taken
        as the start.
+   * - A redirect and a commit update of one ITP row in the same cycle
+     - As for every table memory: the ITP is written in u3, and the
+       corrected block reads in s0, so it sees the update only if that u3
+       came before its s0 cycle.
+   * - Two commits of one ITP row in consecutive cycles
+     - The later commit sees the earlier one's useful bits, failed
+       allocation count and LFSR step. Entries are trained from the
+       values read at prediction, so the later commit's u3 write wins,
+       even over an entry that the earlier one allocated.
+   * - A commit that allocates in TAGE and in the ITP
+     - Both allocations are made in u2 and written in u3, each predictor
+       with its own LFSR, failed-allocation counter and useful state.
+   * - A change of ``CTRL.ITP_EN`` with indirect blocks in flight
+     - Every block keeps the enable it took in s0, for its prediction
+       and its training, whatever the register holds later.

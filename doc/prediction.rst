@@ -42,11 +42,13 @@ A block takes the enables of ``CTRL`` in the cycle it fires s0 and carries
 them through s1, s2 and s3 into its training meta (``ftq_meta_t.en``), so
 a part disabled for a block is disabled for its whole life (see
 :doc:`interface`, Enables). The BTB and bimodal memories are read in every
-cycle in which s0 has a block, room in the queue and no sweep, and the
-TAGE memories only in those cycles when TAGE is enabled. A restart or an
+cycle in which s0 has a block, room in the queue and no sweep, the
+TAGE memories only in those cycles when TAGE is enabled, and the ITP
+memories only in those cycles when the ITP is enabled. A restart or an
 override in the same cycle squashes the block but not its reads. A block
 with TAGE disabled records a training meta whose TAGE part is all zero,
-so its provider is T0 for every slot.
+so its provider is T0 for every slot. A block with the ITP disabled
+records an all-zero ITP part.
 
 Block prediction
 ----------------
@@ -87,7 +89,11 @@ slot takes the loop predictor's direction when that is confident, and
 otherwise the TAGE direction (see `TAGE direction predictor`_), whose base
 is the bimodal counter at the slot's offset. The target of a return or
 pop-then-push slot is the top of the return address stack when the stack
-holds one, and the BTB target otherwise. Then:
+holds one, and the BTB target otherwise. The block's *indirect slot* is
+its first valid slot of kind ``CfiIjump`` or ``CfiIcall``. Its target is
+the ITP target when the ITP gives one (see `Indirect target predictor`_),
+and the BTB target otherwise. Every other slot takes its BTB target.
+Then:
 
 .. list-table::
    :header-rows: 1
@@ -332,20 +338,162 @@ at prediction, and per slot the provider, the alternate, the provider's
 counter as read, the provider's and the alternate's predictions and the
 TAGE prediction.
 
+Indirect target predictor
+-------------------------
+
+The indirect target predictor (ITP) predicts the target of a block's
+indirect slot, in the style of the ITTAGE predictor. The BTB target is its
+base prediction, and five tagged tables T1 to T5 refine it with growing
+lengths of global history, L(i) = (int)(α^(i−1)·L(1) + 0.5) with L(1) = 4
+and L(5) = 640. Returns and pop-then-push keep the return stack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - History length
+     - Tag bits
+   * - T1
+     - 4
+     - 9
+   * - T2
+     - 14
+     - 10
+   * - T3
+     - 51
+     - 11
+   * - T4
+     - 180
+     - 12
+   * - T5
+     - 640
+     - 13
+
+Each table has 256 rows of one entry: a tag, a 38-bit target and a 2-bit
+confidence (0 to 3). Every entry also has a useful bit, held in flops. The
+initialization sweep writes tag 0, target 0 and confidence 0 to every
+entry and clears every useful bit.
+
+Path history
+~~~~~~~~~~~~
+
+The ITP also hashes a 16-bit path history *P*, because the targets of a
+dispatch jump often follow the path while the conditional history barely
+changes. A block whose prediction is taken shifts two bits folded from its
+next PC *t* (38 bits) into *P*:
+
+- *P* ← (*P* · 4 + *f*\ (*t*)) mod 2^16, with *f*\ (*t*) = *t*\[1:0] XOR
+  *t*\[3:2] XOR *t*\[5:4] XOR *t*\[7:6]
+
+A block that is not taken leaves *P* alone. After reset *P* is zero, and
+a table flush and the ITP enable leave it alone. The path history is
+speculative like the global history (see `Speculative history and
+recovery`_).
+
+Index and tag
+~~~~~~~~~~~~~
+
+Table *i* hashes the path bits that its history length covers,
+*m*\ :sub:`i` = *P* AND (2^min(*L*\ :sub:`i`, 16) − 1), so T1 sees the last
+two taken targets and T3 to T5 all eight. With start PC *s*, folded
+histories as for TAGE (see `Global history`_) and tag width
+*T*\ :sub:`i`:
+
+- index\ :sub:`i` = *s*\[7:0\] XOR *s*\[15:8\] XOR fold(*L*\ :sub:`i`, 8)
+  XOR *m*\ :sub:`i`\[7:0\] XOR *m*\ :sub:`i`\[15:8\]
+- tag\ :sub:`i` = (*s*\[18 + *T*\ :sub:`i` − 1 : 18\] XOR
+  fold(*L*\ :sub:`i`, *T*\ :sub:`i`) XOR (fold(*L*\ :sub:`i`,
+  *T*\ :sub:`i` − 1) · 2) XOR swap(*m*\ :sub:`i`)) mod 2^\ *T*\ :sub:`i`,
+  where swap(*m*) = *m*\[7:0\] · 256 + *m*\[15:8\]
+
+The history and the path history used by a block are those before its
+own bits.
+
+ITP lookup
+~~~~~~~~~~
+
+The tables are read in s0 with the indices of the block. Table *i* hits
+when its entry's tag equals tag\ :sub:`i`. The *provider* is the hitting
+table with the longest history and the *alternate* the next longest
+hitting table. The ITP gives a target when a provider exists and either
+its confidence is above 0 or an alternate exists:
+
+- the provider's target when its confidence is above 0,
+- the alternate's target when the provider's confidence is 0.
+
+Otherwise (no hit, or a provider of confidence 0 with no alternate) the
+indirect slot takes the BTB target. The lookup is made for the block, not
+for a slot, and applies only to the indirect slot. The ITP reads no
+flop-held state at prediction.
+
+ITP training
+~~~~~~~~~~~~
+
+The training meta of an entry holds, per table, the index and tag
+computed at prediction, and the provider (0 for none), the alternate (0
+for none), the provider's confidence and target as read (zero with no
+provider), and the *alternate target*: the alternate's target as read, or
+with no alternate the BTB target of the block's indirect slot (zero when
+the block has none). The ITP's *predicted target* is the provider's
+target when the provider exists with a confidence above 0, and the
+alternate target otherwise. This is the target the indirect slot took.
+
+A commit trains the ITP when the block entered s0 with the ITP enabled,
+``taken_cfi`` is valid with kind ``CfiIjump`` or ``CfiIcall``, and the
+block's indirect slot as looked up has the offset of ``taken_cfi``. Let
+*y* be ``taken_cfi.target``. Then, in u2:
+
+1. *Provider entry.* With a provider, the entry is written back with its
+   tag. When the provider's target equals *y* its confidence counts up
+   (saturating at 3). Otherwise a confidence of 0 replaces the target
+   with *y*, and a higher confidence counts down by one and keeps the
+   target. The entry is written even when nothing changes.
+2. *Useful bit.* With a provider whose target equals *y* while the
+   alternate target does not, the provider entry's useful bit is set.
+3. *Allocation.* When the predicted target differs from *y* and the
+   provider is not T5, every longer table whose entry at its
+   prediction-time index has a clear useful bit is a candidate. With two
+   or more candidates, bit 0 of the ITP's allocation LFSR picks the
+   second shortest when set and the shortest otherwise, and with one the
+   single candidate is taken. The chosen entry is written with
+   tag\ :sub:`i`, target *y* and confidence 0, and its useful bit stays
+   clear. With no candidate, the useful bits of the entries of every
+   longer table are cleared and the ITP's failed-allocation counter
+   counts up. When that 8-bit counter reaches 255 every ITP useful bit is
+   cleared and the counter returns to 0 (an ITP useful-bit reset). The
+   LFSR steps once after every allocation decision, with or without a
+   candidate. A wrong target provided by T5 neither allocates nor counts.
+
+An indirect jump or call that was not in a slot at prediction allocates
+only in the BTB. The ITP's allocation LFSR is its own: 16 bits, Fibonacci
+with the taps of TAGE's (see `TAGE training`_), starting at 0x9E37. It is
+kept over a table flush, as TAGE's is. The ITP never touches TAGE's LFSR
+or counters, so a commit can allocate in both predictors, each with its
+own LFSR. Useful bits, the failed-allocation counter and the LFSR are
+flop-held: read in u1, written in u2, and forwarded, so every commit sees
+all earlier ones. The tables are written in u3, at most one entry per
+table, since an allocation is always in a table longer than the provider.
+Allocation never overwrites an entry whose useful bit is set.
+
 Speculative history and recovery
 --------------------------------
 
-Every block shifts its history bits at s0 from the micro-BTB's guess. If
-the final block differs, the s2 override restores the block's snapshot and
-shifts the final bits, so every block that reaches s3 was predicted with
-the history of the final blocks before it on its path. A redirect of
+Every block shifts its history bits and its path step at s0 from the
+micro-BTB's guess. If the final block differs, the s2 override restores
+the block's snapshot and shifts the final bits and the final path step,
+so every block that reaches s3 was predicted with the history and path
+history of the final blocks before it on its path. A redirect of
 entry *X* restores *X*'s snapshot and shifts *X*'s actual bits: a zero for
 each conditional slot of *X* below the redirect offset, then the
 redirecting instruction's direction if it is a conditional slot of *X*
 (its kind is ``CfiCond`` and a slot of *X* sits at its offset). Replays
 and non-control-flow redirects add only the zeros. A voided entry adds
-nothing, so the history returns to what it was before *X*. Counter tables
-are never rolled back, as in the reference document on gshare and
+nothing, so the history returns to what it was before *X*. The path
+history is restored from the same snapshot and shifted with the
+redirect's ``target`` when its kind is not ``CfiNone`` and ``taken`` is
+set, and left as restored otherwise. The ITP's folded histories are part
+of the snapshot and follow the global history. Counter tables are never
+rolled back, as in the reference document on gshare and
 speculative global history ("repairing the history").
 
 Loop predictor
@@ -440,8 +588,9 @@ Return address stack
 
 The return address stack predicts return targets. It follows the
 reference document on the combined BTB, RAS and counter-table predictor,
-including its drop-oldest rule on overflow. A *call* pushes the address of
-the instruction after it ({*c*, offset} + 1 for a 2-byte call, + 2 for a
+including its drop-oldest rule on overflow. A *call*, direct
+(``CfiCall``) or indirect (``CfiIcall``), pushes the address of the
+instruction after it ({*c*, offset} + 1 for a 2-byte call, + 2 for a
 4-byte one). A *return* pops. A *pop-then-push* pops and then pushes.
 
 Committed stack
@@ -525,7 +674,8 @@ comes from the design. Every compared value comes from the model.
      - A redirect or a commit was dropped, one report (valid and index)
        for each port
    * - ``s3_obs``
-     - With ``s3_valid``: the folded histories the block used, the top of
+     - With ``s3_valid``: the folded histories of TAGE and of the ITP and
+       the path history that the block used, the top of
        the return stack it read in s1 (valid and address, never valid for a
        block with the return stack disabled), and which slots took the loop
        override
@@ -586,6 +736,16 @@ the number of slots (0, 1 or 2), and the others are single bits.
      - s3
      - The block written in s3 popped the return stack with a count of 0
        in its s2 cycle
+   * - ``itp_provided``
+     - s3
+     - The block written in s3 ends with its indirect slot, taken to a
+       target that the ITP gave from a tagged table
+   * - ``itp_alloc``, ``itp_alloc_fail``
+     - u2
+     - The commit allocated an ITP entry, or found no candidate
+   * - ``itp_useful_reset``
+     - u2
+     - The commit cleared every ITP useful bit
 
 ``s3_final`` holds the start PC, the block prediction (next PC, end
 offset, taken flag, history bits), and for each slot its valid flag,

@@ -65,10 +65,11 @@ package dbp_pkg;
     CfiIjump   = 3'd3,
     CfiCall    = 3'd4,
     CfiRet     = 3'd5,
-    CfiPopPush = 3'd6
+    CfiPopPush = 3'd6,
+    CfiIcall   = 3'd7
   } cfi_kind_e;
 
-  localparam int unsigned NumCfiKinds = 7;
+  localparam int unsigned NumCfiKinds = 8;
 
   // TAGE tagged tables
   localparam int unsigned TageTables = 6;
@@ -109,6 +110,52 @@ package dbp_pkg;
     return 8 + table_idx;
   endfunction
 
+  // Indirect target predictor tables
+  localparam int unsigned ItpTables = 5;
+  localparam int unsigned ItpRows = 256;
+  localparam int unsigned ItpIdxWidth = 8;
+  localparam int unsigned ItpTagMax = 13;
+  localparam int unsigned ItpConfWidth = 2;
+  localparam int unsigned ItpProvWidth = 3;
+  localparam int unsigned ItpFailCtrWidth = 8;
+  localparam int unsigned ItpLfsrWidth = 16;
+  localparam logic [ItpLfsrWidth-1:0] ItpLfsrSeed = 16'h9E37;
+
+  typedef logic [ItpIdxWidth-1:0] itp_idx_t;
+  typedef logic [ItpTagMax-1:0] itp_tag_t;
+  typedef logic [ItpConfWidth-1:0] itp_conf_t;
+  typedef logic [ItpProvWidth-1:0] itp_prov_t;
+
+  // History length of ITP table i, counted from 0 for T1
+  function automatic int unsigned itp_hist_len(int unsigned table_idx);
+    int unsigned length;
+    case (table_idx)
+      0: length = 4;
+      1: length = 14;
+      2: length = 51;
+      3: length = 180;
+      default: length = 640;
+    endcase
+    return length;
+  endfunction
+
+  // Tag width of ITP table i, counted from 0 for T1
+  function automatic int unsigned itp_tag_width(int unsigned table_idx);
+    return 9 + table_idx;
+  endfunction
+
+  // Path history
+  localparam int unsigned PathWidth = 16;
+  localparam int unsigned PathStepBits = 2;
+
+  typedef logic [PathWidth-1:0] path_t;
+
+  // Taken target of one block, shifted into the path history
+  typedef struct packed {
+    logic taken;
+    pc_t target;
+  } path_step_t;
+
   // Global history
   localparam int unsigned GhrLen = 1024;
   localparam int unsigned GhrPtrWidth = 10;
@@ -125,11 +172,23 @@ package dbp_pkg;
 
   typedef fold_t [TageTables-1:0] folds_t;
 
+  // Folded histories of one ITP table, unused upper tag bits zero
+  typedef struct packed {
+    logic [ItpIdxWidth-1:0] idx;
+    logic [ItpTagMax-1:0] tag;
+    logic [ItpTagMax-2:0] tag_short;
+  } itp_fold_t;
+
+  typedef itp_fold_t [ItpTables-1:0] itp_folds_t;
+
   // History snapshot taken before a block shifts
   typedef struct packed {
     ghr_ptr_t head;
     folds_t folds;
     logic [TageTables-1:0][HistOutBits-1:0] outgoing;
+    itp_folds_t itp_folds;
+    logic [ItpTables-1:0][HistOutBits-1:0] itp_outgoing;
+    path_t path;
   } hist_snap_t;
 
   // Slot layout kept for the redirect restore
@@ -176,6 +235,33 @@ package dbp_pkg;
     logic [NumSlots-1:0] taken;
     tage_meta_t meta;
   } tage_s2_t;
+
+  // ITP entry as written by training, tag bits above the table's width zero
+  typedef struct packed {
+    itp_tag_t tag;
+    pc_t target;
+    itp_conf_t conf;
+  } itp_entry_t;
+
+  // ITP training meta. With no provider the provider target is zero, and
+  // with no alternate the alternate target is the BTB target of the block's
+  // indirect slot (zero when it has none).
+  typedef struct packed {
+    itp_idx_t [ItpTables-1:0] idx;
+    itp_tag_t [ItpTables-1:0] tag;
+    itp_prov_t provider;
+    itp_prov_t alt;
+    itp_conf_t provider_conf;
+    pc_t provider_target;
+    pc_t alt_target;
+  } itp_meta_t;
+
+  // ITP result of one block at s2: the target from a tagged table, if any
+  typedef struct packed {
+    logic hit;
+    pc_t target;
+    itp_meta_t meta;
+  } itp_s2_t;
 
   // Loop predictor
   localparam int unsigned LoopEntries = 32;
@@ -307,6 +393,7 @@ package dbp_pkg;
 
   // Enables of the control register, as applied to one block
   typedef struct packed {
+    logic itp;
     logic ras;
     logic loop;
     logic tage;
@@ -320,6 +407,7 @@ package dbp_pkg;
     bim_meta_t bim;
     tage_meta_t tage;
     loop_meta_t loop;
+    itp_meta_t itp;
   } ftq_meta_t;
 
   localparam int unsigned FtqMetaWidth = $bits(ftq_meta_t);
@@ -387,6 +475,8 @@ package dbp_pkg;
   // Speculative state seen by a block, for the testbench
   typedef struct packed {
     folds_t folds;
+    itp_folds_t itp_folds;
+    path_t path;
     logic ras_valid;
     pc_t ras_top;
     logic [NumSlots-1:0] loop_used;
@@ -408,6 +498,10 @@ package dbp_pkg;
     slot_count_t loop_override;
     slot_count_t loop_alloc;
     logic ras_underflow;
+    logic itp_provided;
+    logic itp_alloc;
+    logic itp_alloc_fail;
+    logic itp_useful_reset;
   } events_t;
 
   // Observation points for the testbench
@@ -451,6 +545,23 @@ package dbp_pkg;
     chunk_t chunk;
     chunk = pc[PcWidth-1:OffsetWidth];
     return chunk[BimRowWidth-1:0] ^ chunk[BimRowWidth+:BimRowWidth];
+  endfunction
+
+  // Path history bits that ITP table i hashes
+  function automatic path_t itp_path_mask(int unsigned table_idx, path_t path);
+    int unsigned length;
+    length = itp_hist_len(table_idx);
+    return (length >= PathWidth) ? path : path & path_t'((1 << length) - 1);
+  endfunction
+
+  // Two bits folded from the low eight bits of a taken target
+  function automatic logic [PathStepBits-1:0] path_bits(pc_t target);
+    return target[1:0] ^ target[3:2] ^ target[5:4] ^ target[7:6];
+  endfunction
+
+  // Path history after one block
+  function automatic path_t path_shift(path_t path, path_step_t step);
+    return step.taken ? {path[PathWidth-PathStepBits-1:0], path_bits(step.target)} : path;
   endfunction
 
   // Start of the next chunk

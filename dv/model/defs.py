@@ -40,6 +40,7 @@ class CfiKind(IntEnum):
     CALL = 4
     RET = 5
     POP_PUSH = 6
+    ICALL = 7
 
 
 class ErrKind(IntEnum):
