@@ -18,7 +18,7 @@
 
 /* Reset values */
 #define DBP_ID_VALUE      0x44420100u
-#define DBP_CTRL_RESET    0x0000000Fu
+#define DBP_CTRL_RESET    0x0000001Fu
 #define DBP_STATUS_RESET  0x00000001u
 
 /* ID */
@@ -38,6 +38,8 @@
 #define DBP_CTRL_LOOP_EN_MASK  (1u << DBP_CTRL_LOOP_EN_SHIFT)
 #define DBP_CTRL_RAS_EN_SHIFT  3u
 #define DBP_CTRL_RAS_EN_MASK   (1u << DBP_CTRL_RAS_EN_SHIFT)
+#define DBP_CTRL_ITP_EN_SHIFT  4u
+#define DBP_CTRL_ITP_EN_MASK   (1u << DBP_CTRL_ITP_EN_SHIFT)
 #define DBP_CTRL_FREEZE_SHIFT  8u
 #define DBP_CTRL_FREEZE_MASK   (1u << DBP_CTRL_FREEZE_SHIFT)
 
@@ -64,20 +66,24 @@
 #define DBP_ERR_COMMIT_IDX_MASK    (0x3Fu << DBP_ERR_COMMIT_IDX_SHIFT)
 
 /* Counter numbers */
-#define DBP_CNT_BLOCKS           0u
-#define DBP_CNT_OVERRIDES        1u
-#define DBP_CNT_REDIRECTS(kind)  (2u + (unsigned)(kind))
-#define DBP_CNT_COMMITS          9u
-#define DBP_CNT_BTB_ALLOCS       10u
-#define DBP_CNT_TAGE_ALLOCS      11u
-#define DBP_CNT_TAGE_ALLOC_FAILS 12u
-#define DBP_CNT_USEFUL_RESETS    13u
-#define DBP_CNT_LOOP_OVERRIDES   14u
-#define DBP_CNT_LOOP_ALLOCS      15u
-#define DBP_CNT_RAS_UNDERFLOWS   16u
-#define DBP_CNT_REDIRECT_ERRORS  17u
-#define DBP_CNT_COMMIT_ERRORS    18u
-#define DBP_CNT_COUNT            19u
+#define DBP_CNT_BLOCKS            0u
+#define DBP_CNT_OVERRIDES         1u
+#define DBP_CNT_REDIRECTS(kind)   ((unsigned)(kind) == 7u ? 19u : 2u + (unsigned)(kind))
+#define DBP_CNT_COMMITS           9u
+#define DBP_CNT_BTB_ALLOCS        10u
+#define DBP_CNT_TAGE_ALLOCS       11u
+#define DBP_CNT_TAGE_ALLOC_FAILS  12u
+#define DBP_CNT_USEFUL_RESETS     13u
+#define DBP_CNT_LOOP_OVERRIDES    14u
+#define DBP_CNT_LOOP_ALLOCS       15u
+#define DBP_CNT_RAS_UNDERFLOWS    16u
+#define DBP_CNT_REDIRECT_ERRORS   17u
+#define DBP_CNT_COMMIT_ERRORS     18u
+#define DBP_CNT_ITP_PROVIDED      20u
+#define DBP_CNT_ITP_ALLOCS        21u
+#define DBP_CNT_ITP_ALLOC_FAILS   22u
+#define DBP_CNT_ITP_USEFUL_RESETS 23u
+#define DBP_CNT_COUNT             24u
 
 /* Redirect kinds, as counted by DBP_CNT_REDIRECTS */
 #define DBP_KIND_NONE     0u
@@ -87,5 +93,6 @@
 #define DBP_KIND_CALL     4u
 #define DBP_KIND_RET      5u
 #define DBP_KIND_POP_PUSH 6u
+#define DBP_KIND_ICALL    7u
 
 #endif /* DBP_REGS_H */

@@ -40,7 +40,7 @@ module dbp_regs
   localparam reg_addr_t AddrStatus = 12'h00C;
   localparam reg_addr_t AddrErr = 12'h010;
   localparam reg_addr_t AddrCntFirst = 12'h040;
-  localparam reg_addr_t AddrCntLast = 12'h0D4;
+  localparam reg_addr_t AddrCntLast = 12'h0FC;
   localparam int unsigned AddrAlignWidth = 2;
   localparam int unsigned CntStrideShift = 3;
   localparam int unsigned CntHighBit = 2;
@@ -52,7 +52,7 @@ module dbp_regs
   localparam reg_data_t BlockId = {IdPart, IdMajor, IdMinor};
 
   // Counters
-  localparam int unsigned NumCounters = 19;
+  localparam int unsigned NumCounters = 24;
   localparam int unsigned CounterIdxWidth = 5;
   localparam int unsigned CounterHalfWidth = 32;
   localparam int unsigned SlotCountWidth = $bits(slot_count_t);
@@ -70,6 +70,14 @@ module dbp_regs
   localparam int unsigned CntRasUnderflows = 16;
   localparam int unsigned CntRedirectErrors = 17;
   localparam int unsigned CntCommitErrors = 18;
+  localparam int unsigned CntRedirectsIcall = 19;
+  localparam int unsigned CntItpProvided = 20;
+  localparam int unsigned CntItpAllocs = 21;
+  localparam int unsigned CntItpAllocFails = 22;
+  localparam int unsigned CntItpUsefulResets = 23;
+
+  // Kinds counted from CntRedirects, the indirect call after the release 1.0 counters
+  localparam int unsigned NumLowKinds = NumCfiKinds - 1;
 
   // Error ports
   localparam int unsigned NumErrPorts = 2;
@@ -106,7 +114,7 @@ module dbp_regs
   typedef struct packed {
     logic [22:0] reserved_hi;
     logic        freeze;
-    logic [3:0]  reserved_lo;
+    logic [2:0]  reserved_lo;
     ctrl_en_t    en;
   } ctrl_reg_t;
 
@@ -360,9 +368,10 @@ module dbp_regs
     event_count = '0;
     event_count[CntBlocks] = slot_count_t'(top_reg_events_i.block);
     event_count[CntOverrides] = slot_count_t'(top_reg_events_i.guess_override);
-    for (int unsigned kind = 0; kind < NumCfiKinds; kind++) begin
+    for (int unsigned kind = 0; kind < NumLowKinds; kind++) begin
       event_count[CntRedirects+kind] = slot_count_t'(top_reg_events_i.redirect[kind]);
     end
+    event_count[CntRedirectsIcall] = slot_count_t'(top_reg_events_i.redirect[CfiIcall]);
     event_count[CntCommits] = slot_count_t'(top_reg_events_i.commit);
     event_count[CntBtbAllocs] = slot_count_t'(top_reg_events_i.btb_alloc);
     event_count[CntTageAllocs] = top_reg_events_i.tage_alloc;
@@ -373,6 +382,10 @@ module dbp_regs
     event_count[CntRasUnderflows] = slot_count_t'(top_reg_events_i.ras_underflow);
     event_count[CntRedirectErrors] = slot_count_t'(err_report[ErrRedirect].valid);
     event_count[CntCommitErrors] = slot_count_t'(err_report[ErrCommit].valid);
+    event_count[CntItpProvided] = slot_count_t'(top_reg_events_i.itp_provided);
+    event_count[CntItpAllocs] = slot_count_t'(top_reg_events_i.itp_alloc);
+    event_count[CntItpAllocFails] = slot_count_t'(top_reg_events_i.itp_alloc_fail);
+    event_count[CntItpUsefulResets] = slot_count_t'(top_reg_events_i.itp_useful_reset);
   end
 
   // Register the events first, so every counter adds from flops. Events of a

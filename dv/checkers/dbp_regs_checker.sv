@@ -5,7 +5,7 @@ module dbp_regs_checker
 #(
     localparam int unsigned RegAddrWidth = 12,
     localparam int unsigned RegDataWidth = 32,
-    localparam int unsigned NumCounters  = 19,
+    localparam int unsigned NumCounters  = 24,
     localparam int unsigned CounterWidth = 64,
     localparam int unsigned NumErrPorts  = 2
 ) (
@@ -71,7 +71,7 @@ module dbp_regs_checker
 
   // Count that an event of this cycle adds to counter n
   function automatic counter_t event_count(events_t events, err_event_t errors, int unsigned n);
-    if (n >= 2 && n < 2 + NumCfiKinds) begin
+    if (n >= 2 && n < 1 + NumCfiKinds) begin
       return counter_t'(events.redirect[n-2]);
     end
     case (n)
@@ -86,7 +86,12 @@ module dbp_regs_checker
       15: return counter_t'(events.loop_alloc);
       16: return counter_t'(events.ras_underflow);
       17: return counter_t'(errors.redirect.valid);
-      default: return counter_t'(errors.commit.valid);
+      18: return counter_t'(errors.commit.valid);
+      19: return counter_t'(events.redirect[CfiIcall]);
+      20: return counter_t'(events.itp_provided);
+      21: return counter_t'(events.itp_alloc);
+      22: return counter_t'(events.itp_alloc_fail);
+      default: return counter_t'(events.itp_useful_reset);
     endcase
   endfunction
 
@@ -212,7 +217,7 @@ module dbp_regs_checker
 
   a_read_ctrl: assert property (
     read_done && $past(setup) && apb_paddr_i == AddrCtrl
-    |-> apb_prdata_o == {23'b0, $past(freeze_q), 4'b0, $past(reg_pred_en_o)})
+    |-> apb_prdata_o == {23'b0, $past(freeze_q), 3'b0, $past(reg_pred_en_o)})
   else $error("CTRL reads %08h", apb_prdata_o);
 
   // Table flush

@@ -24,7 +24,7 @@ module dbp_regs_formal
   localparam reg_addr_t AddrCtrl = 12'h004;
   localparam reg_addr_t AddrCmd = 12'h008;
   localparam reg_addr_t AddrErr = 12'h010;
-  localparam reg_addr_t AddrCntLast = 12'h0D4;
+  localparam reg_addr_t AddrCntLast = 12'h0FC;
 
   // Mapped words: ID, CTRL, CMD, STATUS, ERR, then the counter pairs
   function automatic logic mapped(reg_addr_t addr);
