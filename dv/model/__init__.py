@@ -11,6 +11,7 @@ from .control import (
     CTRL_ADDR,
     CTRL_ENABLES,
     CTRL_FREEZE,
+    CTRL_ITP_EN,
     CTRL_RESET,
     EVENT_NAMES,
     PARTS,
@@ -45,4 +46,5 @@ from .defs import (
     offset_of,
     redirect_effect,
 )
-from .predictor import Entry, ModelError, Predictor
+from .itp import Itp, ItpWrite
+from .predictor import Entry, ModelError, Observed, Predictor

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-NUM_CFI_KINDS = 7
+NUM_CFI_KINDS = 8
 
 # Register offsets
 ID_ADDR = 0x000
@@ -18,25 +18,27 @@ CTRL_UBTB_EN = 1 << 0
 CTRL_TAGE_EN = 1 << 1
 CTRL_LOOP_EN = 1 << 2
 CTRL_RAS_EN = 1 << 3
+CTRL_ITP_EN = 1 << 4
 CTRL_FREEZE = 1 << 8
-CTRL_ENABLES = CTRL_UBTB_EN | CTRL_TAGE_EN | CTRL_LOOP_EN | CTRL_RAS_EN
+CTRL_ENABLES = CTRL_UBTB_EN | CTRL_TAGE_EN | CTRL_LOOP_EN | CTRL_RAS_EN | CTRL_ITP_EN
 CTRL_RESET = CTRL_ENABLES
 
 # CMD fields
 CMD_FLUSH = 1 << 0
 CMD_CLEAR = 1 << 1
 
-PARTS = ("ubtb", "tage", "loop", "ras")
+PARTS = ("ubtb", "tage", "loop", "ras", "itp")
 
 
 @dataclass(frozen=True)
 class Enables:
-    """The four enables of one block, as ctrl_en_t holds them."""
+    """The five enables of one block, as ctrl_en_t holds them."""
 
     ubtb: bool = True
     tage: bool = True
     loop: bool = True
     ras: bool = True
+    itp: bool = True
 
     @classmethod
     def from_ctrl(cls, value):
@@ -45,6 +47,7 @@ class Enables:
             bool(value & CTRL_TAGE_EN),
             bool(value & CTRL_LOOP_EN),
             bool(value & CTRL_RAS_EN),
+            bool(value & CTRL_ITP_EN),
         )
 
     def ctrl(self):
@@ -53,6 +56,7 @@ class Enables:
             | int(self.tage) * CTRL_TAGE_EN
             | int(self.loop) * CTRL_LOOP_EN
             | int(self.ras) * CTRL_RAS_EN
+            | int(self.itp) * CTRL_ITP_EN
         )
 
     def off(self):
@@ -62,11 +66,14 @@ class Enables:
 
 ALL_ENABLED = Enables()
 
-# Counters by number n of CNT_LO[n]
+# Counters by number n of CNT_LO[n]. Kind 7 follows the release 1.0 counters,
+# whose addresses stay.
+RELEASE_1_0_KINDS = 7
+
 COUNTER_NAMES = (
     ("BLOCKS",)
     + ("OVERRIDES",)
-    + tuple(f"REDIRECTS{kind}" for kind in range(NUM_CFI_KINDS))
+    + tuple(f"REDIRECTS{kind}" for kind in range(RELEASE_1_0_KINDS))
     + (
         "COMMITS",
         "BTB_ALLOCS",
@@ -78,6 +85,13 @@ COUNTER_NAMES = (
         "RAS_UNDERFLOWS",
         "REDIRECT_ERRORS",
         "COMMIT_ERRORS",
+    )
+    + tuple(f"REDIRECTS{kind}" for kind in range(RELEASE_1_0_KINDS, NUM_CFI_KINDS))
+    + (
+        "ITP_PROVIDED",
+        "ITP_ALLOCS",
+        "ITP_ALLOC_FAILS",
+        "ITP_USEFUL_RESETS",
     )
 )
 
@@ -96,13 +110,17 @@ EVENT_FIELDS = (
     ("loop_override", 2),
     ("loop_alloc", 2),
     ("ras_underflow", 1),
+    ("itp_provided", 1),
+    ("itp_alloc", 1),
+    ("itp_alloc_fail", 1),
+    ("itp_useful_reset", 1),
 )
 
 EVENT_WIDTH = sum(width for _, width in EVENT_FIELDS)
 
 
 def event_names():
-    """Event names in counter order, the redirect vector split by kind."""
+    """Event names in events_t order, the redirect vector split by kind."""
     names = []
     for name, _ in EVENT_FIELDS:
         if name == "redirect":
@@ -115,7 +133,23 @@ def event_names():
 EVENT_NAMES = event_names()
 
 # Counter fed by each event, and the two error counters fed by trace.err
-EVENT_COUNTERS = dict(zip(EVENT_NAMES, COUNTER_NAMES[: len(EVENT_NAMES)]))
+EVENT_COUNTERS = {
+    "block": "BLOCKS",
+    "guess_override": "OVERRIDES",
+    **{f"redirect_{kind}": f"REDIRECTS{kind}" for kind in range(NUM_CFI_KINDS)},
+    "commit": "COMMITS",
+    "btb_alloc": "BTB_ALLOCS",
+    "tage_alloc": "TAGE_ALLOCS",
+    "tage_alloc_fail": "TAGE_ALLOC_FAILS",
+    "tage_useful_reset": "USEFUL_RESETS",
+    "loop_override": "LOOP_OVERRIDES",
+    "loop_alloc": "LOOP_ALLOCS",
+    "ras_underflow": "RAS_UNDERFLOWS",
+    "itp_provided": "ITP_PROVIDED",
+    "itp_alloc": "ITP_ALLOCS",
+    "itp_alloc_fail": "ITP_ALLOC_FAILS",
+    "itp_useful_reset": "ITP_USEFUL_RESETS",
+}
 ERROR_COUNTERS = {"redirect_error": "REDIRECT_ERRORS", "commit_error": "COMMIT_ERRORS"}
 
 

@@ -151,7 +151,7 @@ class FinalPred:
 
 @dataclass(frozen=True)
 class Meta:
-    """Training meta, plus the history before the block's bits for a redirect."""
+    """Training meta, plus the history and path history before the block's bits for a redirect."""
 
     start_pc: int
     slots: tuple = (EMPTY_SLOT, EMPTY_SLOT)
@@ -160,6 +160,8 @@ class Meta:
     loop: object = None
     history: int = 0
     enables: Enables = ALL_ENABLED
+    itp: object = None
+    path: int = 0
 
 
 # Port payloads

@@ -19,6 +19,22 @@ FOLD_TAG_BITS = TAGE_TAG_MAX
 FOLD_TAG_SHORT_BITS = TAGE_TAG_MAX - 1
 FOLD_BITS = FOLD_IDX_BITS + FOLD_TAG_BITS + FOLD_TAG_SHORT_BITS
 
+ITP_TABLES = 5
+ITP_HIST_LENGTHS = (4, 14, 51, 180, 640)
+ITP_TAG_WIDTHS = (9, 10, 11, 12, 13)
+ITP_IDX_WIDTH = 8
+ITP_TAG_MAX = 13
+
+# Field widths of itp_fold_t, most significant first
+ITP_FOLD_IDX_BITS = ITP_IDX_WIDTH
+ITP_FOLD_TAG_BITS = ITP_TAG_MAX
+ITP_FOLD_TAG_SHORT_BITS = ITP_TAG_MAX - 1
+ITP_FOLD_BITS = ITP_FOLD_IDX_BITS + ITP_FOLD_TAG_BITS + ITP_FOLD_TAG_SHORT_BITS
+
+PATH_WIDTH = 16
+PATH_MASK = (1 << PATH_WIDTH) - 1
+PATH_STEP_BITS = 2
+
 
 def fold(history, length, width):
     """XOR of h_j * 2^(j mod width) over the newest length bits (h_0 is bit 0).
@@ -83,15 +99,83 @@ class Folds:
         return cls(tuple(tables))
 
 
+@dataclass(frozen=True)
+class ItpFolds:
+    """The three folded registers of every ITP table, T1 first."""
+
+    tables: tuple
+
+    @classmethod
+    def of(cls, history):
+        tables = []
+        for length, tag_width in zip(ITP_HIST_LENGTHS, ITP_TAG_WIDTHS):
+            tables.append(
+                TableFolds(
+                    fold(history, length, ITP_IDX_WIDTH),
+                    fold(history, length, tag_width),
+                    fold(history, length, tag_width - 1),
+                )
+            )
+        return cls(tuple(tables))
+
+    def pack(self):
+        """itp_folds_t, T5 in the most significant bits."""
+        value = 0
+        for table, entry in enumerate(self.tables):
+            word = (
+                (entry.idx << (ITP_FOLD_TAG_BITS + ITP_FOLD_TAG_SHORT_BITS))
+                | (entry.tag << ITP_FOLD_TAG_SHORT_BITS)
+                | entry.tag_short
+            )
+            value |= word << (ITP_FOLD_BITS * table)
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        tables = []
+        for table in range(ITP_TABLES):
+            word = (value >> (ITP_FOLD_BITS * table)) & ((1 << ITP_FOLD_BITS) - 1)
+            tables.append(
+                TableFolds(
+                    word >> (ITP_FOLD_TAG_BITS + ITP_FOLD_TAG_SHORT_BITS),
+                    (word >> ITP_FOLD_TAG_SHORT_BITS) & ((1 << ITP_FOLD_TAG_BITS) - 1),
+                    word & ((1 << ITP_FOLD_TAG_SHORT_BITS) - 1),
+                )
+            )
+        return cls(tuple(tables))
+
+
+# Path history
+
+def path_bits(target):
+    """Two bits folded from the low eight bits of a taken target."""
+    return (target ^ (target >> 2) ^ (target >> 4) ^ (target >> 6)) & ((1 << PATH_STEP_BITS) - 1)
+
+
+def path_shift(path, taken, target):
+    """Path history after one block, which moves only when taken."""
+    if not taken:
+        return path & PATH_MASK
+    return ((path << PATH_STEP_BITS) | path_bits(target)) & PATH_MASK
+
+
 class GlobalHistory:
-    """Bit history with h_0 the newest, kept as an integer (bit j is h_j)."""
+    """Bit history with h_0 the newest, kept as an integer (bit j is h_j),
+    and the path history beside it.
+
+    snapshot() and restore() carry the bits only, so existing users keep an
+    integer. The path history is saved with path and restored by passing it
+    to restore().
+    """
 
     def __init__(self):
         self.reset()
 
     def reset(self):
         self.bits = 0
+        self.path = 0
         self._folds = None
+        self._itp_folds = None
 
     def bit(self, position):
         return (self.bits >> position) & 1
@@ -102,18 +186,31 @@ class GlobalHistory:
             self.bits = ((self.bits << 1) | ((bits >> position) & 1)) & GHR_MASK
         if count:
             self._folds = None
+            self._itp_folds = None
+
+    def shift_path(self, taken, target):
+        self.path = path_shift(self.path, taken, target)
 
     def folds(self):
         if self._folds is None:
             self._folds = Folds.of(self.bits)
         return self._folds
 
+    def itp_folds(self):
+        if self._itp_folds is None:
+            self._itp_folds = ItpFolds.of(self.bits)
+        return self._itp_folds
+
     def snapshot(self):
         return self.bits
 
-    def restore(self, snapshot):
+    def restore(self, snapshot, path=None):
+        """Bits from snapshot, and the path history too when path is given."""
         self.bits = snapshot & GHR_MASK
+        if path is not None:
+            self.path = path & PATH_MASK
         self._folds = None
+        self._itp_folds = None
 
 
 # History bits of a block and of a redirect

@@ -21,28 +21,83 @@ from .defs import (
     offset_of,
     redirect_effect,
 )
-from .history import GlobalHistory, block_bits, redirect_bits
+from .history import (
+    FOLD_BITS,
+    ITP_FOLD_BITS,
+    ITP_TABLES,
+    PATH_WIDTH,
+    TAGE_TABLES,
+    GlobalHistory,
+    block_bits,
+    redirect_bits,
+)
+from .itp import NO_PRED, ZERO_META, Itp, ItpWrite, indirect_slot, trains
 from .loop import LoopPredictor
 from .ras import Ras, RasOp, actual_op
 from .tage import BASE, Tage, TageWrite, slot_outcomes
 
 
+# Field widths of block_obs_t, most significant first
+OBS_FIELDS = (
+    ("folds", TAGE_TABLES * FOLD_BITS),
+    ("itp_folds", ITP_TABLES * ITP_FOLD_BITS),
+    ("path", PATH_WIDTH),
+    ("ras_valid", 1),
+    ("ras_top", PC_MASK.bit_length()),
+    ("loop_used", NUM_SLOTS),
+)
+
+OBS_BITS = sum(width for _, width in OBS_FIELDS)
+
+
 @dataclass(frozen=True)
 class Observed:
-    """What a block saw of the speculative state, as block_obs_t reports it."""
+    """What a block saw of the speculative state, as block_obs_t reports it.
+
+    folds and itp_folds are packed as folds_t and itp_folds_t (Folds.pack,
+    ItpFolds.pack), path is the 16-bit path history before the block.
+    """
 
     folds: int
     ras_valid: bool
     ras_top: int
     loop_used: tuple
+    itp_folds: int = 0
+    path: int = 0
 
     def fields(self):
         return {
             "folds": self.folds,
+            "itp_folds": self.itp_folds,
+            "path": self.path,
             "ras_valid": int(self.ras_valid),
             "ras_top": self.ras_top if self.ras_valid else 0,
             "loop_used": sum(int(bool(used)) << slot for slot, used in enumerate(self.loop_used)),
         }
+
+    def pack(self):
+        """block_obs_t in the package's field order."""
+        values = self.fields()
+        value = 0
+        for name, width in OBS_FIELDS:
+            value = (value << width) | (values[name] & ((1 << width) - 1))
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        values = {}
+        shift = OBS_BITS
+        for name, width in OBS_FIELDS:
+            shift -= width
+            values[name] = (value >> shift) & ((1 << width) - 1)
+        return cls(
+            folds=values["folds"],
+            ras_valid=bool(values["ras_valid"]),
+            ras_top=values["ras_top"],
+            loop_used=tuple(bool((values["loop_used"] >> slot) & 1) for slot in range(NUM_SLOTS)),
+            itp_folds=values["itp_folds"],
+            path=values["path"],
+        )
 
 
 @dataclass
@@ -58,6 +113,9 @@ class Lookup:
     ras_op: RasOp = RasOp.NONE
     underflow: bool = False
     masked: frozenset = frozenset()
+    itp: object = NO_PRED
+    itp_rows: tuple = ()
+    itp_provided: bool = False
 
 
 @dataclass
@@ -97,6 +155,7 @@ class Predictor:
         self.btb = Btb()
         self.bim = Bimodal()
         self.tage = Tage()
+        self.itp = Itp()
         self.history = GlobalHistory()
         self.loop = LoopPredictor()
         self.ras = Ras()
@@ -108,6 +167,7 @@ class Predictor:
         self.btb.reset()
         self.bim.reset()
         self.tage.reset()
+        self.itp.reset()
         self.history.reset()
         self.loop.reset()
         self.ras.reset()
@@ -116,10 +176,11 @@ class Predictor:
         self.counts = Counter()
 
     def flush(self):
-        """Table flush: every table swept, the LFSR, history and return stack kept."""
+        """Table flush: every table swept, both LFSRs, the histories and the return stack kept."""
         self.btb.sweep()
         self.bim.sweep()
         self.tage.sweep()
+        self.itp.sweep()
         self.loop.sweep()
 
     def counters(self):
@@ -143,6 +204,18 @@ class Predictor:
         ras = self.ras.read()
         ras_used = ras.valid and enables.ras
 
+        # Indirect target from the ITP, its memories read only when enabled
+        itp_folds = self.history.itp_folds()
+        path = self.history.path
+        indirect = indirect_slot(slots)
+        btb_target = slots[indirect].target if indirect is not None else 0
+        if enables.itp:
+            itp_read = self.itp.read(start_pc, itp_folds, path)
+            itp = self.itp.resolve(itp_read, btb_target)
+            itp_rows = itp_read.rows
+        else:
+            itp, itp_rows = NO_PRED, ()
+
         taken = []
         targets = []
         for position, slot in enumerate(slots):
@@ -154,14 +227,19 @@ class Predictor:
                 taken.append(True)
             if slot.kind in (CfiKind.RET, CfiKind.POP_PUSH) and ras_used:
                 targets.append(ras.address)
+            elif position == indirect and itp.hit:
+                targets.append(itp.target)
             else:
                 targets.append(slot.target)
 
         # Block end and next PC
         chunk = chunk_of(start_pc)
+        ending = None
         if slots[0].valid and taken[0]:
+            ending = 0
             end_offset, block_taken, next_pc = slots[0].offset, True, targets[0]
         elif slots[1].valid and taken[1]:
+            ending = 1
             end_offset, block_taken, next_pc = slots[1].offset, True, targets[1]
         elif lookup.third:
             step = 1 if slots[1].rvc else 2
@@ -187,12 +265,25 @@ class Predictor:
             loop=loop.meta(),
             history=self.history.snapshot(),
             enables=enables,
+            itp=itp.meta,
+            path=path,
         )
-        observed = Observed(folds.pack(), ras_used, ras.address if ras_used else 0, loop.used)
-        masked = self._masked(start_pc, enables, slots, tage_read, bim_taken, ras)
-        return Lookup(final, meta, observed, loop, tage.meta.rows, masked=masked)
+        observed = Observed(folds.pack(), ras_used, ras.address if ras_used else 0, loop.used, itp_folds.pack(), path)
+        masked = self._masked(start_pc, enables, slots, tage_read, bim_taken, ras, btb_target)
+        itp_provided = itp.hit and ending is not None and ending == indirect
+        return Lookup(
+            final,
+            meta,
+            observed,
+            loop,
+            tage.meta.rows,
+            masked=masked,
+            itp=itp,
+            itp_rows=itp_rows,
+            itp_provided=itp_provided,
+        )
 
-    def _masked(self, start_pc, enables, slots, tage_read, bim_taken, ras):
+    def _masked(self, start_pc, enables, slots, tage_read, bim_taken, ras, btb_target=0):
         """What each disabled part would have given the block, for coverage."""
         masked = set()
         conds = [slot.valid and slot.kind == CfiKind.COND for slot in slots]
@@ -206,6 +297,10 @@ class Predictor:
         if not enables.ras and ras.valid:
             if any(slot.valid and slot.kind in (CfiKind.RET, CfiKind.POP_PUSH) for slot in slots):
                 masked.add("ras_top")
+        if not enables.itp and indirect_slot(slots) is not None:
+            would = self.itp.predict(start_pc, self.history.itp_folds(), self.history.path, btb_target)
+            if would.hit:
+                masked.add("itp_target")
         return frozenset(masked)
 
     def predict(self, start_pc):
@@ -229,6 +324,7 @@ class Predictor:
         final = lookup.final
         empty = self.ras.count == 0
         self.history.shift(final.pred.hist_count, final.pred.hist_bits)
+        self.history.shift_path(final.pred.taken, final.pred.next_pc)
         self.loop.update(idx, lookup.loop, final.slot_taken)
         lookup.ras_op = self.ras.update(
             idx, final.start_pc, lookup.meta.slots, final.slot_taken, lookup.meta.enables.ras
@@ -258,6 +354,7 @@ class Predictor:
         self.counts["BLOCKS"] += 1
         self.counts["RAS_UNDERFLOWS"] += int(lookup.underflow)
         self.counts["LOOP_OVERRIDES"] += sum(int(bool(used)) for used in meta.loop.used)
+        self.counts["ITP_PROVIDED"] += int(lookup.itp_provided)
 
     def start(self, redirect=None):
         """The start redirect: it restores nothing and counts by its kind field."""
@@ -301,8 +398,9 @@ class Predictor:
             for slot in range(NUM_SLOTS)
         ]
         bits = redirect_bits(layout, redirect.offset, redirect.kind, redirect.taken, effect.voids)
-        self.history.restore(entry.meta.history)
+        self.history.restore(entry.meta.history, entry.meta.path)
         self.history.shift(bits.count, bits.bits)
+        self.history.shift_path(redirect.kind != CfiKind.NONE and redirect.taken, redirect.target)
 
         outcomes = self.loop.actual_outcomes(
             redirect.idx, redirect.offset, redirect.kind, redirect.taken, effect.voids
@@ -329,7 +427,16 @@ class Predictor:
         enables = meta.enables
         self.counts["COMMITS"] += 1
         outcomes = slot_outcomes(meta.slots, entry.end_offset, commit.cond_mask, commit.taken_cfi)
-        events = {"btb_alloc": 0, "tage_alloc": 0, "tage_alloc_fail": 0, "tage_useful_reset": 0, "loop_alloc": 0}
+        events = {
+            "btb_alloc": 0,
+            "tage_alloc": 0,
+            "tage_alloc_fail": 0,
+            "tage_useful_reset": 0,
+            "loop_alloc": 0,
+            "itp_alloc": 0,
+            "itp_alloc_fail": 0,
+            "itp_useful_reset": 0,
+        }
         writes = []
         if train:
             writes += self.btb.train(meta, entry.end_offset, commit)
@@ -347,12 +454,21 @@ class Predictor:
                 tage_taken = tuple(slot.tage_taken for slot in meta.tage.slots)
                 loop_events = self.loop.train(meta.start_pc, meta.slots, outcomes, meta.loop, tage_taken)
                 events["loop_alloc"] = loop_events["alloc"]
+            if trains(enables.itp, meta.slots, commit.taken_cfi):
+                itp_writes, itp_events = self.itp.train(meta.itp or ZERO_META, commit.taken_cfi.target)
+                writes += itp_writes
+                events["itp_alloc"] = itp_events["alloc"]
+                events["itp_alloc_fail"] = itp_events["alloc_fail"]
+                events["itp_useful_reset"] = itp_events["useful_reset"]
         self.ras.commit(entry.idx, meta.start_pc, commit.taken_cfi, enables.ras)
         self.counts["BTB_ALLOCS"] += events["btb_alloc"]
         self.counts["TAGE_ALLOCS"] += events["tage_alloc"]
         self.counts["TAGE_ALLOC_FAILS"] += events["tage_alloc_fail"]
         self.counts["USEFUL_RESETS"] += events["tage_useful_reset"]
         self.counts["LOOP_ALLOCS"] += events["loop_alloc"]
+        self.counts["ITP_ALLOCS"] += events["itp_alloc"]
+        self.counts["ITP_ALLOC_FAILS"] += events["itp_alloc_fail"]
+        self.counts["ITP_USEFUL_RESETS"] += events["itp_useful_reset"]
         return CommitResult(writes, events, outcomes, meta, train)
 
     def apply(self, write):
@@ -362,5 +478,7 @@ class Predictor:
             self.bim.apply(write)
         elif isinstance(write, TageWrite):
             self.tage.apply(write)
+        elif isinstance(write, ItpWrite):
+            self.itp.apply(write)
         else:
             raise TypeError(write)

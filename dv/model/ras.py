@@ -22,8 +22,8 @@ class RasOp(IntEnum):
 
 
 def ras_op(kind):
-    """Stack operation of a control-flow kind."""
-    if kind == CfiKind.CALL:
+    """Stack operation of a control-flow kind. Direct and indirect calls push."""
+    if kind in (CfiKind.CALL, CfiKind.ICALL):
         return RasOp.PUSH
     if kind == CfiKind.RET:
         return RasOp.POP
