@@ -11,6 +11,8 @@ dv/checkers/dbp_btb_checker.sv
 dv/checkers/dbp_bim_checker.sv
 dv/checkers/dbp_hist_checker.sv
 dv/checkers/dbp_tage_checker.sv
+dv/checkers/dbp_itp_train_checker.sv
+dv/checkers/dbp_itp_checker.sv
 dv/checkers/dbp_loop_train_checker.sv
 dv/checkers/dbp_loop_checker.sv
 dv/checkers/dbp_ras_checker.sv

@@ -12,6 +12,8 @@ rtl/dbp_hist_fold.sv
 rtl/dbp_hist.sv
 rtl/dbp_tage.sv
 rtl/dbp_tage_train.sv
+rtl/dbp_itp_train.sv
+rtl/dbp_itp.sv
 rtl/dbp_loop_train.sv
 rtl/dbp_loop.sv
 rtl/dbp_ras.sv
