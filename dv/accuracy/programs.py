@@ -68,13 +68,16 @@ def compile_program(source, support, output):
 
 
 def jalr_kind(rd, rs1):
-    """Return-address hints of the unprivileged ISA, for a jalr."""
+    """Kind of a jalr by the return-address hints of the unprivileged ISA.
+
+    A jalr that links and does not pop is an indirect call (ICALL), never a CALL.
+    """
     rd_link = rd in LINK_REGISTERS
     rs1_link = rs1 in LINK_REGISTERS
-    if rd_link and rs1_link:
-        return CfiKind.CALL if rd == rs1 else CfiKind.POP_PUSH
+    if rd_link and rs1_link and rd != rs1:
+        return CfiKind.POP_PUSH
     if rd_link:
-        return CfiKind.CALL
+        return CfiKind.ICALL
     if rs1_link:
         return CfiKind.RET
     return CfiKind.IJUMP

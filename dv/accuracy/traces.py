@@ -10,6 +10,7 @@ from programs import Stream, TraceError
 FORMAT = "dbp-trace 1"
 COND = int(CfiKind.COND)
 NONE = int(CfiKind.NONE)
+KINDS = {int(kind) for kind in CfiKind}
 
 # Instructions that the top-level backend may walk past the oldest live entry, with one block to
 # spare, so a trace holds this many beyond those that a run commits
@@ -92,7 +93,10 @@ def read_trace(path):
         elif words[0] == "instructions":
             count = int(words[1])
         elif words[0] == "i":
-            table[int(words[1], 16) >> 1] = (int(words[2]) >> 1, int(words[3]))
+            kind = int(words[3])
+            if kind not in KINDS:
+                raise TraceError(f"{path}:{number}: unknown instruction kind {kind}")
+            table[int(words[1], 16) >> 1] = (int(words[2]) >> 1, kind)
         elif words[0] == "r":
             runs.append((int(words[1], 16) >> 1, int(words[2])))
         elif words[0] == "e":
