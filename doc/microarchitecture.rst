@@ -49,8 +49,8 @@ Units
        counters and allocation in the update pipeline
    * - History manager
      - ``dbp_hist.sv``, ``dbp_hist_fold.sv``, ``dbp_hist_window.sv``
-     - 1,024-bit circular history, 18 folded registers, windowed reads of
-       outgoing bits, history checkpoint memory
+     - 1,024-bit circular history, 33 folded registers, 16-bit path
+       history, windowed reads of outgoing bits, history checkpoint memory
    * - Loop predictor
      - ``dbp_loop.sv``, ``dbp_loop_train.sv``
      - 32 entries, speculative counts with their checkpoint memory, commit
@@ -76,8 +76,9 @@ it with its 32 entries, and the next-PC mux loads either the hit entry's
 next PC or the start of the next chunk, so a taken micro-BTB hit costs no
 bubble. The same register addresses the BTB, bimodal and TAGE memories,
 whose index hashes are XOR trees of the PC and the folded histories. The
-history manager shifts in the guessed block's history bits in the same
-cycle and hands its state before the shift (the snapshot) to the block.
+history manager shifts in the guessed block's history bits and path step
+in the same cycle and hands its state before the shift (the snapshot) to
+the block.
 
 In s1 the memories return data. The BTB ranks its hits by offset into
 slot 0 and slot 1, TAGE compares tags per table and slot and picks the
@@ -161,14 +162,78 @@ target to the next-PC mux in the same cycle, so the corrected block is in
 s0 one cycle later and its fetch request leaves two cycles after the
 redirect. The history manager reads the checkpoint in the redirect cycle
 and, in the next cycle, shifts the snapshot by the entry's actual bits and
-bypasses the result into the TAGE hash. It stores six outgoing bits per
-table for the shifts that happen before the restored head pointer is
-registered, and completes every snapshot's outgoing bits from the history
-itself before the s3 write. The loop predictor restores all 32 counts in
+path step and bypasses the result into the TAGE and ITP hashes (see
+`History manager`_). The loop predictor restores all 32 counts in
 the cycle after the redirect, and the return stack restores its top and
 count from per-entry flops. The queue rewrites the redirected entry one
 cycle late, off the restart path, and forwards the pending end offset to a
 commit of that entry.
+
+History manager
+---------------
+
+The history manager holds the 1,024-bit global history as a circular
+buffer with a head pointer, 33 folded registers and the 16-bit path
+history. Each of the six TAGE tables and five ITP tables has three folded
+registers: one of its index width (9 bits for TAGE, 8 for the ITP) and
+two of its tag width and one less. The ITP registers are updated in
+parallel with TAGE's by the same logic, so they add no depth to the s0
+loop or the redirect path. The ITP registers and the path history shift
+whether or not the ITP is enabled, and a table flush leaves them alone.
+
+A shift rotates each folded register and XORs in the new bit and the bit
+that leaves the table's history length. To keep the 1,024-to-1 select off
+the s0 loop, each table reads its next outgoing bits a cycle early from
+the registered head pointer, through a window of two adjacent 8-bit rows
+of the history. T1 of either predictor (length 4) is held bit for bit and
+needs no window. The history itself is written one cycle after the shift.
+The path step of a block is the XOR of eight bits of the micro-BTB's next
+PC into two, followed by the shift select, beside the PC register's load.
+
+Four sources update the state, in priority order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Next state
+   * - Redirect, cycle after it
+     - The checkpoint, shifted by the entry's actual bits and path step,
+       then by the corrected block's s0 bits and step
+   * - s2 override
+     - The s2 block's snapshot, shifted by the final bits and step
+   * - s0 fire
+     - The state, shifted by the guessed bits and step
+   * - No source
+     - Unchanged, also in the redirect cycle itself
+
+Each checkpoint stores six outgoing bits per table for the shifts that
+happen before the restored head pointer is registered. They are read from
+the history at the s3 block's own head in the cycle of the write, so the
+snapshot that travels with a block carries none. The checkpoint entry
+drops the pad bits of the shorter tags:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+   * - Head pointer
+     - 10
+   * - TAGE folded registers
+     - 174
+   * - TAGE outgoing bits
+     - 36
+   * - ITP folded registers
+     - 145
+   * - ITP outgoing bits
+     - 30
+   * - Path history
+     - 16
+   * - Slot layout (valid flags, offsets, conditional flags)
+     - 12
+   * - Total
+     - 423
 
 Update pipeline
 ---------------
@@ -202,8 +267,8 @@ Memories
      - 64 x meta width
      - macros of 64 x 64
    * - History checkpoints
-     - 64 x 262
-     - 5 macros of 64 x 64
+     - 64 x 423
+     - 7 macros of 64 x 64
    * - Loop checkpoints
      - 64 x 340
      - 6 macros of 64 x 64

@@ -506,6 +506,7 @@ module dbp_ftq
   assign ftq_restore_o.pc = {
     start_pc_q[redirect_idx][PcWidth-1:OffsetWidth], exu_bpu_redirect_i.offset
   };
+  assign ftq_restore_o.target = exu_bpu_redirect_i.target;
 
   // Trainable flags
 

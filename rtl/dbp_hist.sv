@@ -8,11 +8,13 @@ module dbp_hist
     // s0 block shift
     input  logic         pred_hist_s0_fire_i,
     input  hist_bits_t   pred_hist_s0_bits_i,
+    input  path_step_t   pred_hist_s0_path_i,
     output hist_snap_t   hist_pred_s0_snap_o,
     // s2 override
     input  logic         pred_hist_s2_override_i,
     input  hist_snap_t   pred_hist_s2_snap_i,
     input  hist_bits_t   pred_hist_s2_bits_i,
+    input  path_step_t   pred_hist_s2_path_i,
     // s3 checkpoint write
     input  logic         pred_hist_s3_valid_i,
     input  ftq_idx_t     pred_hist_s3_idx_i,
@@ -22,13 +24,43 @@ module dbp_hist
     input  restore_t     ftq_hist_restore_i
 );
 
+  // Place each table's folds in the checkpoint without their pad bits
+  function automatic int unsigned tage_fold_offset(int unsigned table_idx);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned lower = 0; lower < table_idx; lower++) begin
+      offset += TageIdxWidth + 2 * tage_tag_width(lower) - 1;
+    end
+    return offset;
+  endfunction
+
+  function automatic int unsigned itp_fold_offset(int unsigned table_idx);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned lower = 0; lower < table_idx; lower++) begin
+      offset += ItpIdxWidth + 2 * itp_tag_width(lower) - 1;
+    end
+    return offset;
+  endfunction
+
+  localparam int unsigned TageFoldBits = tage_fold_offset(TageTables);
+  localparam int unsigned ItpFoldBits = itp_fold_offset(ItpTables);
+
   // Checkpoint entry
   typedef struct packed {
-    hist_snap_t   snap;
-    slot_layout_t layout;
+    ghr_ptr_t                               head;
+    logic [TageFoldBits-1:0]                folds;
+    logic [TageTables-1:0][HistOutBits-1:0] outgoing;
+    logic [ItpFoldBits-1:0]                 itp_folds;
+    logic [ItpTables-1:0][HistOutBits-1:0]  itp_outgoing;
+    path_t                                  path;
+    slot_layout_t                           layout;
   } checkpoint_t;
 
   localparam int unsigned CheckpointWidth = $bits(checkpoint_t);
+
+  // Target bits that a path step folds
+  localparam int unsigned PathTargetBits = 4 * PathStepBits;
 
   // A restore cycle writes the redirected block's bits and the s0 block's
   localparam int unsigned WriteBits = 2 * NumSlots;
@@ -36,6 +68,7 @@ module dbp_hist
 
   typedef logic [WriteCountWidth-1:0] write_count_t;
   typedef logic [TageTables-1:0][NumSlots-1:0] table_outgoing_t;
+  typedef logic [ItpTables-1:0][NumSlots-1:0] itp_table_outgoing_t;
 
   // History state
   logic [GhrLen-1:0] ghr_q;
@@ -46,6 +79,12 @@ module dbp_hist
   folds_t folds_next;
   table_outgoing_t outgoing_q;
   table_outgoing_t outgoing_next;
+  itp_folds_t itp_folds_q;
+  itp_folds_t itp_folds_next;
+  itp_table_outgoing_t itp_outgoing_q;
+  itp_table_outgoing_t itp_outgoing_next;
+  path_t path_q;
+  path_t path_next;
   logic state_en;
 
   // Registered redirect
@@ -54,13 +93,16 @@ module dbp_hist
   logic restore_cond_q;
   logic restore_taken_q;
   logic restore_voided_q;
+  logic restore_path_taken_q;
+  logic [PathStepBits-1:0] restore_path_bits_q;
 
   // Checkpoint read and write
-  logic [CheckpointWidth-1:0] checkpoint_rd_data;
+  checkpoint_t checkpoint_rd;
   hist_snap_t restore_snap;
   slot_layout_t restore_layout;
   checkpoint_t checkpoint_wr;
   logic [TageTables-1:0][HistOutBits-1:0] complete_outgoing;
+  logic [ItpTables-1:0][HistOutBits-1:0] itp_complete_outgoing;
 
   // Next-state selects
   logic restore_sel;
@@ -75,6 +117,14 @@ module dbp_hist
   hist_bits_t restore_bits;
   ghr_ptr_t restored_head;
   folds_t restored_folds;
+  itp_folds_t restored_itp_folds;
+
+  // Path history steps
+  path_t restored_path;
+  path_t shift_path_base;
+  path_step_t shift_path_step;
+  path_t shift_path;
+  path_t override_path;
 
   // History write
   ghr_ptr_t write_base;
@@ -119,6 +169,18 @@ module dbp_hist
     end
   end
 
+  // Register the redirect's path step with its target folded to two bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_path_taken_q <= 1'b0;
+      restore_path_bits_q  <= '0;
+    end else if (ftq_hist_restore_i.valid) begin
+      restore_path_taken_q <= ftq_hist_restore_i.taken && ftq_hist_restore_i.kind != CfiNone &&
+          !ftq_hist_restore_i.voided;
+      restore_path_bits_q <= path_bits(ftq_hist_restore_i.target);
+    end
+  end
+
   // Checkpoint memory, one entry per queue entry
   dbp_ram_1r1w #(
       .Depth(FtqDepth),
@@ -127,20 +189,26 @@ module dbp_hist
       .clk_i    (clk_i),
       .rd_en_i  (ftq_hist_restore_i.valid),
       .rd_addr_i(ftq_hist_restore_i.idx),
-      .rd_data_o(checkpoint_rd_data),
+      .rd_data_o(checkpoint_rd),
       .wr_en_i  (pred_hist_s3_valid_i),
       .wr_addr_i(pred_hist_s3_idx_i),
       .wr_data_i(checkpoint_wr),
       .wr_mask_i({CheckpointWidth{1'b1}})
   );
 
-  assign {restore_snap, restore_layout} = checkpoint_rd_data;
-
   // Complete the s3 snapshot with the outgoing bits read at its own head
-  assign checkpoint_wr.snap.head = pred_hist_s3_snap_i.head;
-  assign checkpoint_wr.snap.folds = pred_hist_s3_snap_i.folds;
-  assign checkpoint_wr.snap.outgoing = complete_outgoing;
+  assign checkpoint_wr.head = pred_hist_s3_snap_i.head;
+  assign checkpoint_wr.outgoing = complete_outgoing;
+  assign checkpoint_wr.itp_outgoing = itp_complete_outgoing;
+  assign checkpoint_wr.path = pred_hist_s3_snap_i.path;
   assign checkpoint_wr.layout = pred_hist_s3_layout_i;
+
+  // Unpack the checkpoint read
+  assign restore_snap.head = checkpoint_rd.head;
+  assign restore_snap.outgoing = checkpoint_rd.outgoing;
+  assign restore_snap.itp_outgoing = checkpoint_rd.itp_outgoing;
+  assign restore_snap.path = checkpoint_rd.path;
+  assign restore_layout = checkpoint_rd.layout;
 
   // Find the conditional slots before the redirect and the slot at it
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
@@ -165,10 +233,18 @@ module dbp_hist
 
   assign restored_head = restore_snap.head - ghr_ptr_t'(restore_bits.count);
 
-  // Fold registers of every table
+  // Fold registers of every TAGE table
   for (genvar table_idx = 0; table_idx < TageTables; table_idx++) begin : g_table
+    localparam int unsigned TagWidth = tage_tag_width(table_idx);
+    localparam int unsigned Offset = tage_fold_offset(table_idx);
+    localparam int unsigned TagBase = Offset + TagWidth - 1;
+    localparam int unsigned IdxBase = TagBase + TagWidth;
+
     dbp_hist_fold #(
-        .Table(table_idx)
+        .Length  (tage_hist_len(table_idx)),
+        .IdxWidth(TageIdxWidth),
+        .TagWidth(TagWidth),
+        .TagMax  (TageTagMax)
     ) u_fold (
         .ghr_i              (ghr_q),
         .head_i             (head_q),
@@ -189,7 +265,102 @@ module dbp_hist
         .fold_next_o        (folds_next[table_idx]),
         .outgoing_next_o    (outgoing_next[table_idx])
     );
+
+    // Store the fold without its pad bits
+    assign checkpoint_wr.folds[Offset+:TageIdxWidth+2*TagWidth-1] = {
+      pred_hist_s3_snap_i.folds[table_idx].idx,
+      pred_hist_s3_snap_i.folds[table_idx].tag[TagWidth-1:0],
+      pred_hist_s3_snap_i.folds[table_idx].tag_short[TagWidth-2:0]
+    };
+
+    assign restore_snap.folds[table_idx].idx = checkpoint_rd.folds[IdxBase+:TageIdxWidth];
+    assign restore_snap.folds[table_idx].tag = TageTagMax'(checkpoint_rd.folds[TagBase+:TagWidth]);
+    assign restore_snap.folds[table_idx].tag_short = (TageTagMax - 1)'(
+        checkpoint_rd.folds[Offset+:TagWidth-1]
+    );
+
+    if (TagWidth < TageTagMax) begin : g_pad
+      // Pad bits of the s3 snapshot are zero and not stored
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_pad;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign unused_pad = ^{
+        pred_hist_s3_snap_i.folds[table_idx].tag[TageTagMax-1:TagWidth],
+        pred_hist_s3_snap_i.folds[table_idx].tag_short[TageTagMax-2:TagWidth-1]
+      };
+    end
   end
+
+  // Fold registers of every ITP table, beside TAGE's
+  for (genvar table_idx = 0; table_idx < ItpTables; table_idx++) begin : g_itp_table
+    localparam int unsigned TagWidth = itp_tag_width(table_idx);
+    localparam int unsigned Offset = itp_fold_offset(table_idx);
+    localparam int unsigned TagBase = Offset + TagWidth - 1;
+    localparam int unsigned IdxBase = TagBase + TagWidth;
+
+    dbp_hist_fold #(
+        .Length  (itp_hist_len(table_idx)),
+        .IdxWidth(ItpIdxWidth),
+        .TagWidth(TagWidth),
+        .TagMax  (ItpTagMax)
+    ) u_fold (
+        .ghr_i              (ghr_q),
+        .head_i             (head_q),
+        .fold_i             (itp_folds_q[table_idx]),
+        .outgoing_i         (itp_outgoing_q[table_idx]),
+        .restore_sel_i      (restore_sel),
+        .override_sel_i     (override_sel),
+        .restore_fold_i     (restore_snap.itp_folds[table_idx]),
+        .restore_outgoing_i (restore_snap.itp_outgoing[table_idx]),
+        .restore_bits_i     (restore_bits),
+        .override_head_i    (pred_hist_s2_snap_i.head),
+        .override_fold_i    (pred_hist_s2_snap_i.itp_folds[table_idx]),
+        .override_bits_i    (pred_hist_s2_bits_i),
+        .shift_bits_i       (shift_bits),
+        .complete_head_i    (pred_hist_s3_snap_i.head),
+        .complete_outgoing_o(itp_complete_outgoing[table_idx]),
+        .restored_fold_o    (restored_itp_folds[table_idx]),
+        .fold_next_o        (itp_folds_next[table_idx]),
+        .outgoing_next_o    (itp_outgoing_next[table_idx])
+    );
+
+    // Store the fold without its pad bits
+    assign checkpoint_wr.itp_folds[Offset+:ItpIdxWidth+2*TagWidth-1] = {
+      pred_hist_s3_snap_i.itp_folds[table_idx].idx,
+      pred_hist_s3_snap_i.itp_folds[table_idx].tag[TagWidth-1:0],
+      pred_hist_s3_snap_i.itp_folds[table_idx].tag_short[TagWidth-2:0]
+    };
+
+    assign restore_snap.itp_folds[table_idx].idx = checkpoint_rd.itp_folds[IdxBase+:ItpIdxWidth];
+    assign restore_snap.itp_folds[table_idx].tag = ItpTagMax'(
+        checkpoint_rd.itp_folds[TagBase+:TagWidth]
+    );
+    assign restore_snap.itp_folds[table_idx].tag_short = (ItpTagMax - 1)'(
+        checkpoint_rd.itp_folds[Offset+:TagWidth-1]
+    );
+
+    if (TagWidth < ItpTagMax) begin : g_pad
+      // Pad bits of the s3 snapshot are zero and not stored
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_pad;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign unused_pad = ^{
+        pred_hist_s3_snap_i.itp_folds[table_idx].tag[ItpTagMax-1:TagWidth],
+        pred_hist_s3_snap_i.itp_folds[table_idx].tag_short[ItpTagMax-2:TagWidth-1]
+      };
+    end
+  end
+
+  // Shift the path history like the folds: the redirected block's step on
+  // its checkpoint path, then the s0 block's, or the s2 block's final step
+  assign restored_path = restore_path_taken_q ?
+      {restore_snap.path[PathWidth-PathStepBits-1:0], restore_path_bits_q} : restore_snap.path;
+  assign shift_path_base = restore_sel ? restored_path : path_q;
+  assign shift_path_step.taken = pred_hist_s0_fire_i && pred_hist_s0_path_i.taken;
+  assign shift_path_step.target = pred_hist_s0_path_i.target;
+  assign shift_path = path_shift(shift_path_base, shift_path_step);
+  assign override_path = path_shift(pred_hist_s2_snap_i.path, pred_hist_s2_path_i);
+  assign path_next = override_sel ? override_path : shift_path;
 
   // Choose the head and the bits written into the history
   always_comb begin
@@ -265,13 +436,19 @@ module dbp_hist
   // Update the head and folds
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q     <= '0;
-      folds_q    <= '0;
-      outgoing_q <= '0;
+      head_q         <= '0;
+      folds_q        <= '0;
+      outgoing_q     <= '0;
+      itp_folds_q    <= '0;
+      itp_outgoing_q <= '0;
+      path_q         <= '0;
     end else if (state_en) begin
-      head_q     <= head_next;
-      folds_q    <= folds_next;
-      outgoing_q <= outgoing_next;
+      head_q         <= head_next;
+      folds_q        <= folds_next;
+      outgoing_q     <= outgoing_next;
+      itp_folds_q    <= itp_folds_next;
+      itp_outgoing_q <= itp_outgoing_next;
+      path_q         <= path_next;
     end
   end
 
@@ -279,13 +456,24 @@ module dbp_hist
   assign hist_pred_s0_snap_o.head = restore_sel ? restored_head : head_q;
   assign hist_pred_s0_snap_o.folds = restore_sel ? restored_folds : folds_q;
   assign hist_pred_s0_snap_o.outgoing = '0;
+  assign hist_pred_s0_snap_o.itp_folds = restore_sel ? restored_itp_folds : itp_folds_q;
+  assign hist_pred_s0_snap_o.itp_outgoing = '0;
+  assign hist_pred_s0_snap_o.path = restore_sel ? restored_path : path_q;
 
-  // Snapshots arrive without outgoing bits, which are read here instead, and
-  // the return address of a redirect serves only the return stack
+  // Snapshots arrive without outgoing bits, which are read here instead, the
+  // return address of a redirect serves only the return stack, and the path
+  // step takes only the low bits of the target
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_snap_outgoing;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_snap_outgoing = ^{pred_hist_s2_snap_i.outgoing, pred_hist_s3_snap_i.outgoing,
-                                 ftq_hist_restore_i.rvc, ftq_hist_restore_i.pc};
+  assign unused_snap_outgoing = ^{
+    pred_hist_s2_snap_i.outgoing,
+    pred_hist_s3_snap_i.outgoing,
+    pred_hist_s2_snap_i.itp_outgoing,
+    pred_hist_s3_snap_i.itp_outgoing,
+    ftq_hist_restore_i.rvc,
+    ftq_hist_restore_i.pc,
+    ftq_hist_restore_i.target[PcWidth-1:PathTargetBits]
+  };
 
 endmodule

@@ -3,23 +3,28 @@
 module dbp_hist_fold
   import dbp_pkg::*;
 #(
-    parameter int unsigned Table = 0
+    parameter  int unsigned Length    = 4,
+    parameter  int unsigned IdxWidth  = TageIdxWidth,
+    parameter  int unsigned TagWidth  = 8,
+    // Tag field width of the package fold, upper bits zero
+    parameter  int unsigned TagMax    = TageTagMax,
+    localparam int unsigned FoldWidth = IdxWidth + 2 * TagMax - 1
 ) (
     // Registered history, head, folds and outgoing bits
     input  logic       [     GhrLen-1:0] ghr_i,
     input  ghr_ptr_t                     head_i,
-    input  fold_t                        fold_i,
+    input  logic       [  FoldWidth-1:0] fold_i,
     input  logic       [   NumSlots-1:0] outgoing_i,
     // Source of the next state
     input  logic                         restore_sel_i,
     input  logic                         override_sel_i,
     // Checkpoint of the redirected block and its actual bits
-    input  fold_t                        restore_fold_i,
+    input  logic       [  FoldWidth-1:0] restore_fold_i,
     input  logic       [HistOutBits-1:0] restore_outgoing_i,
     input  hist_bits_t                   restore_bits_i,
     // s2 override
     input  ghr_ptr_t                     override_head_i,
-    input  fold_t                        override_fold_i,
+    input  logic       [  FoldWidth-1:0] override_fold_i,
     input  hist_bits_t                   override_bits_i,
     // s0 block bits, a count of zero when s0 does not fire
     input  hist_bits_t                   shift_bits_i,
@@ -27,14 +32,11 @@ module dbp_hist_fold
     input  ghr_ptr_t                     complete_head_i,
     output logic       [HistOutBits-1:0] complete_outgoing_o,
     // Restored and next state
-    output fold_t                        restored_fold_o,
-    output fold_t                        fold_next_o,
+    output logic       [  FoldWidth-1:0] restored_fold_o,
+    output logic       [  FoldWidth-1:0] fold_next_o,
     output logic       [   NumSlots-1:0] outgoing_next_o
 );
 
-  localparam int unsigned Length = tage_hist_len(Table);
-  localparam int unsigned IdxWidth = TageIdxWidth;
-  localparam int unsigned TagWidth = tage_tag_width(Table);
   localparam int unsigned ShortWidth = TagWidth - 1;
 
   // Positions the outgoing bit reaches after the rotate
@@ -53,6 +55,16 @@ module dbp_hist_fold
   // History bits that can still wait to be written at the head
   localparam int unsigned PendingBits = 2 * NumSlots;
 
+  if (TagWidth > TagMax) begin : g_bad_tag_width
+    $error("dbp_hist_fold: tag width above the package field");
+  end
+
+  typedef struct packed {
+    logic [IdxWidth-1:0] idx;
+    logic [TagMax-1:0]   tag;
+    logic [TagMax-2:0]   tag_short;
+  } padded_fold_t;
+
   typedef struct packed {
     logic [IdxWidth-1:0]   idx;
     logic [TagWidth-1:0]   tag;
@@ -62,7 +74,7 @@ module dbp_hist_fold
   typedef logic [NumSlots-1:0] step_bits_t;
 
   // Take this table's bits of a package fold
-  function automatic table_fold_t narrow(fold_t fold);
+  function automatic table_fold_t narrow(padded_fold_t fold);
     table_fold_t result;
     result.idx       = fold.idx;
     result.tag       = fold.tag[TagWidth-1:0];
@@ -71,8 +83,8 @@ module dbp_hist_fold
   endfunction
 
   // Pad to the package fold with zeros
-  function automatic fold_t widen(table_fold_t fold);
-    fold_t result;
+  function automatic padded_fold_t widen(table_fold_t fold);
+    padded_fold_t result;
     result                           = '0;
     result.idx                       = fold.idx;
     result.tag[TagWidth-1:0]         = fold.tag;
@@ -123,6 +135,9 @@ module dbp_hist_fold
     return result;
   endfunction
 
+  padded_fold_t fold_in;
+  padded_fold_t restore_fold_in;
+  padded_fold_t override_fold_in;
   table_fold_t restored;
   table_fold_t restore_next;
   table_fold_t override_next;
@@ -135,9 +150,13 @@ module dbp_hist_fold
   step_bits_t override_outgoing_next;
   step_bits_t shift_outgoing_next;
 
+  assign fold_in = fold_i;
+  assign restore_fold_in = restore_fold_i;
+  assign override_fold_in = override_fold_i;
+
   // Restore the checkpoint, shift the redirected block, then the s0 block
   assign restored = fold_shift(
-      narrow(restore_fold_i), restore_bits_i, restore_outgoing_i[NumSlots-1:0]
+      narrow(restore_fold_in), restore_bits_i, restore_outgoing_i[NumSlots-1:0]
   );
   assign restore_ahead = restore_outgoing_i >> restore_bits_i.count;
   assign restore_next = fold_shift(restored, shift_bits_i, restore_ahead[NumSlots-1:0]);
@@ -145,12 +164,12 @@ module dbp_hist_fold
 
   // Restore the s2 snapshot and shift the final bits
   assign override_next = fold_shift(
-      narrow(override_fold_i), override_bits_i, override_ahead[NumSlots-1:0]
+      narrow(override_fold_in), override_bits_i, override_ahead[NumSlots-1:0]
   );
   assign override_outgoing_next = NumSlots'(override_ahead >> override_bits_i.count);
 
   // Shift the s0 block with the bits read a cycle early
-  assign shift_next = fold_shift(narrow(fold_i), shift_bits_i, outgoing_i);
+  assign shift_next = fold_shift(narrow(fold_in), shift_bits_i, outgoing_i);
   assign shift_outgoing_next = NumSlots'(shift_ahead >> shift_bits_i.count);
 
   // Select the next state
@@ -245,17 +264,17 @@ module dbp_hist_fold
 
   end
 
-  if (TagWidth < TageTagMax) begin : g_pad
+  if (TagWidth < TagMax) begin : g_pad
     // Fold pad bits above this table's tag widths are zero
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_pad;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_pad = ^{fold_i.tag[TageTagMax-1:TagWidth],
-                          fold_i.tag_short[TageTagMax-2:ShortWidth],
-                          restore_fold_i.tag[TageTagMax-1:TagWidth],
-                          restore_fold_i.tag_short[TageTagMax-2:ShortWidth],
-                          override_fold_i.tag[TageTagMax-1:TagWidth],
-                          override_fold_i.tag_short[TageTagMax-2:ShortWidth]};
+    assign unused_pad = ^{fold_in.tag[TagMax-1:TagWidth],
+                          fold_in.tag_short[TagMax-2:ShortWidth],
+                          restore_fold_in.tag[TagMax-1:TagWidth],
+                          restore_fold_in.tag_short[TagMax-2:ShortWidth],
+                          override_fold_in.tag[TagMax-1:TagWidth],
+                          override_fold_in.tag_short[TagMax-2:ShortWidth]};
   end
 
 endmodule

@@ -367,7 +367,7 @@ module dbp_loop
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    unused_inputs = ^{ftq_loop_restore_i.rvc, ftq_loop_restore_i.pc,
+    unused_inputs = ^{ftq_loop_restore_i.rvc, ftq_loop_restore_i.pc, ftq_loop_restore_i.target,
                       pred_loop_s1_pc_i[OffsetWidth-1:0], btb_loop_s1_i.third};
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       unused_inputs ^= ^{btb_loop_s1_i.slot[slot].rvc, btb_loop_s1_i.slot[slot].target,

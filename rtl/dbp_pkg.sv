@@ -208,6 +208,7 @@ package dbp_pkg;
     logic rvc;
     logic voided;
     pc_t pc;
+    pc_t target;
   } restore_t;
 
   // TAGE training meta

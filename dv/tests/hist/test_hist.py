@@ -13,7 +13,7 @@ from simbuild import build_root, coverage_args  # noqa: E402
 
 BUILD_ROOT = build_root(ROOT)
 TEST_MODULE_DIR = Path(__file__).resolve().parent
-TEST_COUNT = 6
+TEST_COUNT = 9
 SEED = 2207
 
 
