@@ -22,6 +22,7 @@ module dbp_pred
     output logic pred_ftq_s0_fire_o,
     output logic pred_tbl_s0_read_o,
     output logic pred_tage_s0_read_o,
+    output logic pred_itp_s0_read_o,
 
     // Table data at s1
     input btb_lookup_t  btb_pred_s1_i,
@@ -40,10 +41,15 @@ module dbp_pred
     output hist_bits_t   pred_hist_s2_bits_o,
     output hist_snap_t   pred_hist_s3_snap_o,
     output slot_layout_t pred_hist_s3_layout_o,
+    output path_step_t   pred_hist_s0_path_o,
+    output path_step_t   pred_hist_s2_path_o,
 
     // TAGE
     output logic     [NumSlots-1:0] pred_tage_s1_bim_taken_o,
     input  tage_s2_t                tage_pred_s2_i,
+
+    // Indirect target predictor
+    input itp_s2_t itp_pred_s2_i,
 
     // Loop predictor
     output logic                    pred_loop_s1_valid_o,
@@ -70,7 +76,8 @@ module dbp_pred
     output logic        pred_evt_block_o,
     output logic        pred_evt_override_o,
     output slot_count_t pred_evt_loop_override_o,
-    output logic        pred_evt_ras_underflow_o
+    output logic        pred_evt_ras_underflow_o,
+    output logic        pred_evt_itp_provided_o
 );
 
   localparam int unsigned BlockPredWidth = $bits(block_pred_t);
@@ -134,6 +141,7 @@ module dbp_pred
   pc_t [NumSlots-1:0] slot_target_s1;
   pc_t [NumSlots-1:0] push_pc_s1;
   logic [OffsetWidth:0] push_sum_s1[NumSlots];
+  slot_mask_t indirect_s1;
 
   // s2 state
   logic valid_s2_q;
@@ -151,6 +159,7 @@ module dbp_pred
   pc_t [NumSlots-1:0] push_pc_s2_q;
   logic ras_valid_s2_q;
   pc_t ras_top_s2_q;
+  slot_mask_t indirect_s2_q;
   slot_mask_t loop_used_s2;
   slot_mask_t slot_reached_s2;
   ras_op_e [NumSlots-1:0] slot_ras_op_s2;
@@ -158,8 +167,13 @@ module dbp_pred
   slot_mask_t slot_cond_s2;
   slot_mask_t slot_base_taken_s2;
   slot_mask_t slot_cond_taken_s2;
-  pc_t [NumSlots-1:0] slot_target_s2;
+  slot_mask_t slot_itp_s2;
+  pc_t indirect_target_s2;
   slot_mask_t slot_taken_s2;
+  block_pred_t [NumSlots-1:0] slot_end_s2;
+  block_pred_t [NumSlots-1:0] slot_end_itp_s2;
+  slot_mask_t slot_mismatch_s2;
+  slot_mask_t slot_itp_mismatch_s2;
   block_pred_t [NumBlockEnds-1:0] end_pred_s2;
   end_mask_t end_mismatch_s2;
   end_mask_t end_sel_s2;
@@ -177,6 +191,7 @@ module dbp_pred
   slot_layout_t layout_s3_q;
   block_obs_t obs_s3_q;
   logic ras_underflow_s3_q;
+  logic itp_provided_s3_q;
   logic advance_s3;
 
   assign restart = ftq_pred_restart_i.valid;
@@ -222,6 +237,7 @@ module dbp_pred
   // cycle stay off the read enables, and a squashed read is never used.
   assign pred_tbl_s0_read_o = read_s0;
   assign pred_tage_s0_read_o = read_s0 & en_s0.tage;
+  assign pred_itp_s0_read_o = read_s0 & en_s0.itp;
 
   // Next-PC mux
   always_comb begin
@@ -261,6 +277,7 @@ module dbp_pred
   assign pred_s0_pc_o        = pc_s0_q;
   assign pred_ftq_s0_fire_o  = fire_s0;
   assign pred_hist_s0_bits_o = guess_s0.hist;
+  assign pred_hist_s0_path_o = '{taken: guess_s0.taken, target: guess_s0.next_pc};
   assign pred_reg_running_o  = valid_s0_q;
 
   // Stage s1
@@ -322,6 +339,15 @@ module dbp_pred
     end
   end
 
+  // Find the indirect slot, the first of kind indirect jump or call
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      indirect_s1[slot] = btb_pred_s1_i.slot[slot].valid
+                        & (btb_pred_s1_i.slot[slot].kind inside {CfiIjump, CfiIcall});
+    end
+    indirect_s1[1] &= ~indirect_s1[0];
+  end
+
   // A block with the loop predictor off looks up nothing
   assign pred_loop_s1_valid_o   = advance_s1 & en_s1_q.loop;
   assign pred_loop_s1_pc_o      = start_pc_s1_q;
@@ -357,12 +383,13 @@ module dbp_pred
       push_pc_s2_q        <= push_pc_s1;
       ras_valid_s2_q      <= ras_valid_s1;
       ras_top_s2_q        <= ras_pred_s1_target_i;
+      indirect_s2_q       <= indirect_s1;
     end
   end
 
   assign advance_s2 = valid_s2_q & ~restart;
 
-  // Slot directions and targets, from the bimodal base when TAGE is off
+  // Slot directions, from the bimodal base when TAGE is off
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       slot_cond_s2[slot] = slot_s2_q[slot].valid & (slot_s2_q[slot].kind == CfiCond);
@@ -371,22 +398,44 @@ module dbp_pred
       slot_base_taken_s2[slot] = en_s2_q.tage ? tage_pred_s2_i.taken[slot] : bim_taken_s2_q[slot];
       slot_cond_taken_s2[slot] = loop_used_s2[slot] ? loop_pred_s2_i[slot].taken
                                                     : slot_base_taken_s2[slot];
-      slot_target_s2[slot] = slot_target_s2_q[slot];
       slot_taken_s2[slot] = slot_cond_s2[slot] ? slot_cond_taken_s2[slot] : slot_s2_q[slot].valid;
+    end
+  end
+
+  // Send the indirect slot to the ITP target when the ITP gives one
+  assign slot_itp_s2 = indirect_s2_q & {NumSlots{en_s2_q.itp & itp_pred_s2_i.hit}};
+
+  // Build a taken slot's block with each of its targets
+  always_comb begin
+    slot_end_s2[0].next_pc    = slot_target_s2_q[0];
+    slot_end_s2[0].end_offset = slot_s2_q[0].offset;
+    slot_end_s2[0].taken      = 1'b1;
+    slot_end_s2[0].hist       = block_hist(slot_cond_s2, 2'b01, 2'b01);
+
+    slot_end_s2[1].next_pc    = slot_target_s2_q[1];
+    slot_end_s2[1].end_offset = slot_s2_q[1].offset;
+    slot_end_s2[1].taken      = 1'b1;
+    slot_end_s2[1].hist       = block_hist(slot_cond_s2, 2'b11, 2'b10);
+
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_end_itp_s2[slot]         = slot_end_s2[slot];
+      slot_end_itp_s2[slot].next_pc = itp_pred_s2_i.target;
+    end
+  end
+
+  // Compare both targets of each slot with the guess. The ITP select comes
+  // from flops, so it picks a mismatch flag rather than a compare input.
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_mismatch_s2[slot]     = slot_end_s2[slot] != guess_s2_q;
+      slot_itp_mismatch_s2[slot] = slot_end_itp_s2[slot] != guess_s2_q;
     end
   end
 
   // Build the block for every way it can end
   always_comb begin
-    end_pred_s2[EndSlot0].next_pc    = slot_target_s2[0];
-    end_pred_s2[EndSlot0].end_offset = slot_s2_q[0].offset;
-    end_pred_s2[EndSlot0].taken      = 1'b1;
-    end_pred_s2[EndSlot0].hist       = block_hist(slot_cond_s2, 2'b01, 2'b01);
-
-    end_pred_s2[EndSlot1].next_pc    = slot_target_s2[1];
-    end_pred_s2[EndSlot1].end_offset = slot_s2_q[1].offset;
-    end_pred_s2[EndSlot1].taken      = 1'b1;
-    end_pred_s2[EndSlot1].hist       = block_hist(slot_cond_s2, 2'b11, 2'b10);
+    end_pred_s2[EndSlot0]            = slot_itp_s2[0] ? slot_end_itp_s2[0] : slot_end_s2[0];
+    end_pred_s2[EndSlot1]            = slot_itp_s2[1] ? slot_end_itp_s2[1] : slot_end_s2[1];
 
     end_pred_s2[EndCut].next_pc      = push_pc_s2_q[1];
     end_pred_s2[EndCut].end_offset   = slot_s2_q[1].offset;
@@ -399,11 +448,12 @@ module dbp_pred
     end_pred_s2[EndChunk].hist       = block_hist(slot_cond_s2, 2'b11, 2'b00);
   end
 
-  // Compare every candidate with the guess ahead of the direction select
+  // Flag every end that differs from the guess, ahead of the direction select
   always_comb begin
-    for (int unsigned block_end = 0; block_end < NumBlockEnds; block_end++) begin
-      end_mismatch_s2[block_end] = end_pred_s2[block_end] != guess_s2_q;
-    end
+    end_mismatch_s2[EndSlot0] = slot_itp_s2[0] ? slot_itp_mismatch_s2[0] : slot_mismatch_s2[0];
+    end_mismatch_s2[EndSlot1] = slot_itp_s2[1] ? slot_itp_mismatch_s2[1] : slot_mismatch_s2[1];
+    end_mismatch_s2[EndCut]   = end_pred_s2[EndCut] != guess_s2_q;
+    end_mismatch_s2[EndChunk] = end_pred_s2[EndChunk] != guess_s2_q;
   end
 
   // Choose how the block ends
@@ -437,7 +487,15 @@ module dbp_pred
     end
   end
 
-  // Training meta as looked up, with no TAGE provider when TAGE is off
+  // Take the BTB target of the indirect slot, zero without one
+  always_comb begin
+    indirect_target_s2 = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      indirect_target_s2 |= {PcWidth{indirect_s2_q[slot]}} & slot_s2_q[slot].target;
+    end
+  end
+
+  // Training meta as looked up, with no TAGE or ITP part when they are off
   always_comb begin
     meta_s2           = '0;
     meta_s2.start_pc  = start_pc_s2_q;
@@ -448,6 +506,12 @@ module dbp_pred
     if (en_s2_q.tage) begin
       meta_s2.tage = tage_pred_s2_i.meta;
     end
+    if (en_s2_q.itp) begin
+      meta_s2.itp = itp_pred_s2_i.meta;
+      if (itp_pred_s2_i.meta.alt == '0) begin
+        meta_s2.itp.alt_target = indirect_target_s2;
+      end
+    end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       meta_s2.loop.taken[slot] = loop_pred_s2_i[slot].taken;
     end
@@ -457,6 +521,7 @@ module dbp_pred
   assign pred_hist_s2_override_o = override_s2;
   assign pred_hist_s2_snap_o = snap_s2_q;
   assign pred_hist_s2_bits_o = pred_s2.hist;
+  assign pred_hist_s2_path_o = '{taken: pred_s2.taken, target: pred_s2.next_pc};
 
   // Conditional slots reached by the final block train the loop counts
   assign slot_reached_s2 = {~slot_taken_s2[0], 1'b1};
@@ -470,10 +535,10 @@ module dbp_pred
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       case (slot_s2_q[slot].kind)
-        CfiCall:    slot_ras_op_s2[slot] = RasPush;
-        CfiRet:     slot_ras_op_s2[slot] = RasPop;
-        CfiPopPush: slot_ras_op_s2[slot] = RasPopPush;
-        default:    slot_ras_op_s2[slot] = RasNone;
+        CfiCall, CfiIcall: slot_ras_op_s2[slot] = RasPush;
+        CfiRet:            slot_ras_op_s2[slot] = RasPop;
+        CfiPopPush:        slot_ras_op_s2[slot] = RasPopPush;
+        default:           slot_ras_op_s2[slot] = RasNone;
       endcase
     end
   end
@@ -526,6 +591,8 @@ module dbp_pred
       layout_s3_q.offset <= final_s2.slot_offset;
       layout_s3_q.cond   <= slot_cond_s2;
       obs_s3_q.folds     <= snap_s2_q.folds;
+      obs_s3_q.itp_folds <= snap_s2_q.itp_folds;
+      obs_s3_q.path      <= snap_s2_q.path;
       obs_s3_q.ras_valid <= ras_valid_s2_q;
       obs_s3_q.ras_top   <= ras_top_s2_q;
       obs_s3_q.loop_used <= loop_used_s2;
@@ -537,6 +604,16 @@ module dbp_pred
       ras_underflow_s3_q <= 1'b0;
     end else if (advance_s2) begin
       ras_underflow_s3_q <= ras_pred_s2_underflow_i;
+    end
+  end
+
+  // Note a block that ends at its indirect slot with the ITP target
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itp_provided_s3_q <= 1'b0;
+    end else if (advance_s2) begin
+      itp_provided_s3_q <= (end_sel_s2[EndSlot0] & slot_itp_s2[0])
+                         | (end_sel_s2[EndSlot1] & slot_itp_s2[1]);
     end
   end
 
@@ -557,5 +634,6 @@ module dbp_pred
   assign pred_evt_loop_override_o = advance_s3 ? slot_count_t'(obs_s3_q.loop_used[0])
                                                + slot_count_t'(obs_s3_q.loop_used[1]) : '0;
   assign pred_evt_ras_underflow_o = advance_s3 & ras_underflow_s3_q;
+  assign pred_evt_itp_provided_o = advance_s3 & itp_provided_s3_q;
 
 endmodule

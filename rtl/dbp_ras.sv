@@ -95,10 +95,10 @@ module dbp_ras
   function automatic ras_op_e cfi_op(cfi_kind_e kind);
     ras_op_e op;
     case (kind)
-      CfiCall:    op = RasPush;
-      CfiRet:     op = RasPop;
-      CfiPopPush: op = RasPopPush;
-      default:    op = RasNone;
+      CfiCall, CfiIcall: op = RasPush;
+      CfiRet:            op = RasPop;
+      CfiPopPush:        op = RasPopPush;
+      default:           op = RasNone;
     endcase
     return op;
   endfunction

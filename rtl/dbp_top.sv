@@ -50,6 +50,7 @@ module dbp_top
   logic pred_ftq_s0_fire;
   logic pred_tbl_s0_read;
   logic pred_tage_s0_read;
+  logic pred_itp_s0_read;
   btb_lookup_t btb_pred_s1;
   bim_ctr_row_t bim_pred_s1;
   pred_s1_t pred_ftq_s1;
@@ -79,9 +80,12 @@ module dbp_top
   hist_bits_t pred_hist_s2_bits;
   hist_snap_t pred_hist_s3_snap;
   slot_layout_t pred_hist_s3_layout;
+  path_step_t pred_hist_s0_path;
+  path_step_t pred_hist_s2_path;
 
   logic [NumSlots-1:0] pred_tage_s1_bim_taken;
   tage_s2_t tage_pred_s2;
+  itp_s2_t itp_pred_s2;
 
   logic pred_loop_s1_valid;
   pc_t pred_loop_s1_pc;
@@ -107,11 +111,15 @@ module dbp_top
   logic pred_evt_override;
   slot_count_t pred_evt_loop_override;
   logic pred_evt_ras_underflow;
+  logic pred_evt_itp_provided;
   logic btb_alloc;
   slot_count_t tage_alloc;
   slot_count_t tage_alloc_fail;
   logic tage_useful_reset;
   slot_count_t loop_alloc;
+  logic itp_alloc;
+  logic itp_alloc_fail;
+  logic itp_useful_reset;
   logic [NumCfiKinds-1:0] redirect_kind_onehot;
   events_t events;
 
@@ -172,6 +180,7 @@ module dbp_top
       .pred_ftq_s0_fire_o      (pred_ftq_s0_fire),
       .pred_tbl_s0_read_o      (pred_tbl_s0_read),
       .pred_tage_s0_read_o     (pred_tage_s0_read),
+      .pred_itp_s0_read_o      (pred_itp_s0_read),
       .btb_pred_s1_i           (btb_pred_s1),
       .bim_pred_s1_i           (bim_pred_s1),
       .pred_ftq_s1_o           (pred_ftq_s1),
@@ -184,8 +193,11 @@ module dbp_top
       .pred_hist_s2_bits_o     (pred_hist_s2_bits),
       .pred_hist_s3_snap_o     (pred_hist_s3_snap),
       .pred_hist_s3_layout_o   (pred_hist_s3_layout),
+      .pred_hist_s0_path_o     (pred_hist_s0_path),
+      .pred_hist_s2_path_o     (pred_hist_s2_path),
       .pred_tage_s1_bim_taken_o(pred_tage_s1_bim_taken),
       .tage_pred_s2_i          (tage_pred_s2),
+      .itp_pred_s2_i           (itp_pred_s2),
       .pred_loop_s1_valid_o    (pred_loop_s1_valid),
       .pred_loop_s1_pc_o       (pred_loop_s1_pc),
       .loop_pred_s2_i          (loop_pred_s2),
@@ -204,7 +216,8 @@ module dbp_top
       .pred_evt_block_o        (pred_evt_block),
       .pred_evt_override_o     (pred_evt_override),
       .pred_evt_loop_override_o(pred_evt_loop_override),
-      .pred_evt_ras_underflow_o(pred_evt_ras_underflow)
+      .pred_evt_ras_underflow_o(pred_evt_ras_underflow),
+      .pred_evt_itp_provided_o (pred_evt_itp_provided)
   );
 
   // Global history
@@ -213,10 +226,12 @@ module dbp_top
       .rst_ni                 (rst_n),
       .pred_hist_s0_fire_i    (pred_ftq_s0_fire),
       .pred_hist_s0_bits_i    (pred_hist_s0_bits),
+      .pred_hist_s0_path_i    (pred_hist_s0_path),
       .hist_pred_s0_snap_o    (hist_pred_s0_snap),
       .pred_hist_s2_override_i(pred_hist_s2_override),
       .pred_hist_s2_snap_i    (pred_hist_s2_snap),
       .pred_hist_s2_bits_i    (pred_hist_s2_bits),
+      .pred_hist_s2_path_i    (pred_hist_s2_path),
       .pred_hist_s3_valid_i   (pred_ftq_s3.valid),
       .pred_hist_s3_idx_i     (pred_ftq_s3.idx),
       .pred_hist_s3_snap_i    (pred_hist_s3_snap),
@@ -239,6 +254,23 @@ module dbp_top
       .tage_alloc_o            (tage_alloc),
       .tage_alloc_fail_o       (tage_alloc_fail),
       .tage_useful_reset_o     (tage_useful_reset)
+  );
+
+  // Indirect target predictor
+  dbp_itp u_itp (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .sweep_busy_i       (sweep_busy),
+      .sweep_row_i        (sweep_row),
+      .pred_itp_s0_read_i (pred_itp_s0_read),
+      .pred_itp_s0_pc_i   (pred_s0_pc),
+      .hist_itp_s0_folds_i(hist_pred_s0_snap.itp_folds),
+      .hist_itp_s0_path_i (hist_pred_s0_snap.path),
+      .itp_pred_s2_o      (itp_pred_s2),
+      .ftq_itp_u1_i       (ftq_upd_u1),
+      .itp_alloc_o        (itp_alloc),
+      .itp_alloc_fail_o   (itp_alloc_fail),
+      .itp_useful_reset_o (itp_useful_reset)
   );
 
   // Loop predictor
@@ -362,6 +394,10 @@ module dbp_top
     events.loop_override     = pred_evt_loop_override;
     events.loop_alloc        = loop_alloc;
     events.ras_underflow     = pred_evt_ras_underflow;
+    events.itp_provided      = pred_evt_itp_provided;
+    events.itp_alloc         = itp_alloc;
+    events.itp_alloc_fail    = itp_alloc_fail;
+    events.itp_useful_reset  = itp_useful_reset;
   end
 
   // Observation points

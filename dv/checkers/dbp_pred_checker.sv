@@ -27,18 +27,31 @@ module dbp_pred_checker
     input final_pred_t s3_final_i,
 
     // Enables, read enables and events
-    input ctrl_en_t                   en_i,
-    input logic                       running_i,
-    input logic                       tbl_read_i,
-    input logic                       tage_read_i,
-    // Only some fields of the carried enables, the meta and the observation
-    // have rules here
+    input ctrl_en_t                  en_i,
+    input logic                      running_i,
+    input logic                      tbl_read_i,
+    input logic                      tage_read_i,
+    input logic                      itp_read_i,
+    // Only some fields of the carried enables, the meta, the observation and
+    // the s2 slots have rules here
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctrl_en_t                   en_s1_i,
-    input ctrl_en_t                   en_s2_i,
-    input ftq_meta_t                  s3_meta_i,
-    input block_obs_t                 s3_obs_i,
+    input ctrl_en_t                  en_s1_i,
+    input ctrl_en_t                  en_s2_i,
+    input ftq_meta_t                 s3_meta_i,
+    input block_obs_t                s3_obs_i,
+    input hist_snap_t                snap_s0_i,
+    input btb_slot_t  [NumSlots-1:0] slot_s2_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Final block inputs at s2 and the path steps
+    input pc_t                       start_pc_s2_i,
+    input logic                      third_s2_i,
+    input pc_t        [NumSlots-1:0] slot_target_s2_i,
+    input logic       [NumSlots-1:0] slot_taken_s2_i,
+    input itp_s2_t                   itp_s2_i,
+    input path_step_t                path_s0_i,
+    input path_step_t                path_s2_i,
+
     input logic                       ubtb_train_i,
     input logic                       loop_s1_valid_i,
     input logic        [NumSlots-1:0] loop_s2_update_i,
@@ -49,14 +62,36 @@ module dbp_pred_checker
     input logic                       evt_block_i,
     input logic                       evt_override_i,
     input slot_count_t                evt_loop_override_i,
-    input logic                       evt_ras_underflow_i
+    input logic                       evt_ras_underflow_i,
+    input logic                       evt_itp_provided_i
 );
+
+  typedef logic [NumSlots-1:0] slot_mask_t;
+
+  // Stack operation of a control-flow kind, a direct or an indirect call pushing
+  function automatic ras_op_e kind_op(cfi_kind_e kind);
+    case (kind)
+      CfiCall, CfiIcall: return RasPush;
+      CfiRet:            return RasPop;
+      CfiPopPush:        return RasPopPush;
+      default:           return RasNone;
+    endcase
+  endfunction
 
   logic room_ok;
   logic override;
   logic final_taken_slot;
   slot_count_t loop_used_count;
   logic [NumSlots-1:0] base_taken_s3;
+  slot_mask_t indirect_s2;
+  slot_mask_t itp_slot_s2;
+  slot_mask_t ends_at_s2;
+  pc_t [NumSlots-1:0] expect_target_s2;
+  block_pred_t expect_pred_s2;
+  logic expect_itp_provided_s2;
+  ras_op_e expect_ras_op_s2;
+  itp_meta_t expect_itp_meta_s2;
+  pc_t indirect_btb_target_s2;
 
   assign room_ok  = room_i || (first_s0_i && room_last_i);
   assign override = s2_i.valid && s2_i.mismatch;
@@ -79,6 +114,77 @@ module dbp_pred_checker
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       loop_used_count += slot_count_t'(s3_meta_i.loop.used[slot]);
       base_taken_s3[slot] = s3_meta_i.bim.ctr[s3_final_i.slot_offset[slot]][BimCtrWidth-1];
+    end
+  end
+
+  // Find the indirect slot and the slots that take the ITP target
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      indirect_s2[slot] = slot_s2_i[slot].valid
+                          && (slot_s2_i[slot].kind == CfiIjump || slot_s2_i[slot].kind == CfiIcall);
+    end
+    if (indirect_s2[0]) begin
+      indirect_s2[1] = 1'b0;
+    end
+    itp_slot_s2 = indirect_s2 & {NumSlots{en_s2_i.itp && itp_s2_i.hit}};
+  end
+
+  // Rebuild the final block from the slot directions and targets
+  always_comb begin
+    ends_at_s2 = '0;
+    expect_ras_op_s2 = RasNone;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      expect_target_s2[slot] = itp_slot_s2[slot] ? itp_s2_i.target : slot_target_s2_i[slot];
+    end
+    expect_pred_s2 = '0;
+    if (slot_taken_s2_i[0]) begin
+      ends_at_s2[0] = 1'b1;
+      expect_pred_s2.next_pc = expect_target_s2[0];
+      expect_pred_s2.end_offset = slot_s2_i[0].offset;
+      expect_pred_s2.taken = 1'b1;
+    end else if (slot_taken_s2_i[1]) begin
+      ends_at_s2[1] = 1'b1;
+      expect_pred_s2.next_pc = expect_target_s2[1];
+      expect_pred_s2.end_offset = slot_s2_i[1].offset;
+      expect_pred_s2.taken = 1'b1;
+    end else if (third_s2_i) begin
+      expect_pred_s2.next_pc = {start_pc_s2_i[PcWidth-1:OffsetWidth], slot_s2_i[1].offset}
+                               + (slot_s2_i[1].rvc ? pc_t'(1) : pc_t'(2));
+      expect_pred_s2.end_offset = slot_s2_i[1].offset;
+    end else begin
+      expect_pred_s2.next_pc = next_chunk_pc(start_pc_s2_i);
+      expect_pred_s2.end_offset = offset_t'(LastOffset);
+    end
+
+    // Add one history bit per conditional slot reached
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (slot_s2_i[slot].valid && slot_s2_i[slot].kind == CfiCond
+          && (slot == 0 || !slot_taken_s2_i[0])) begin
+        expect_pred_s2.hist.bits[expect_pred_s2.hist.count[0]] = slot_taken_s2_i[slot];
+        expect_pred_s2.hist.count += 2'd1;
+      end
+      if (ends_at_s2[slot]) begin
+        expect_ras_op_s2 = kind_op(slot_s2_i[slot].kind);
+      end
+    end
+    expect_itp_provided_s2 = |(ends_at_s2 & itp_slot_s2);
+  end
+
+  // ITP meta with the BTB target of the indirect slot as the alternate's
+  // when no alternate hits
+  always_comb begin
+    indirect_btb_target_s2 = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (indirect_s2[slot]) begin
+        indirect_btb_target_s2 = slot_s2_i[slot].target;
+      end
+    end
+    expect_itp_meta_s2 = '0;
+    if (en_s2_i.itp) begin
+      expect_itp_meta_s2 = itp_s2_i.meta;
+      if (itp_s2_i.meta.alt == '0) begin
+        expect_itp_meta_s2.alt_target = indirect_btb_target_s2;
+      end
     end
   end
 
@@ -172,6 +278,28 @@ module dbp_pred_checker
   assert property (s2_i.mismatch |-> valid_s2_i)
   else $error("override raised without a block in s2");
 
+  // Final block against the one rebuilt from the slots
+  a_final_rebuilt :
+  assert property (valid_s2_i |-> s2_i.pred == expect_pred_s2)
+  else $error("final block differs from the one rebuilt from the s2 slots");
+
+  a_override_rebuilt :
+  assert property (valid_s2_i |-> s2_i.mismatch == (expect_pred_s2 != guess_s2_i))
+  else $error("override flag differs from the rebuilt final block against the guess");
+
+  // ITP target only for the indirect slot, with the enable and a hit
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_itp_target
+    a_itp_target_used :
+    assert property (valid_s2_i && ends_at_s2[slot] && itp_slot_s2[slot]
+                     |-> s2_i.pred.next_pc == itp_s2_i.target)
+    else $error("slot %0d is the indirect slot with an ITP hit but skips the ITP target", slot);
+
+    a_itp_target_unused :
+    assert property (valid_s2_i && ends_at_s2[slot] && !itp_slot_s2[slot]
+                     |-> s2_i.pred.next_pc == slot_target_s2_i[slot])
+    else $error("slot %0d takes a target other than its BTB or stack target", slot);
+  end
+
   // Queue indices of neighbouring blocks
   a_idx_s0_s1 :
   assert property (fire_s0_i && s1_i.valid |-> ftq_idx_i == s1_i.idx + 1'b1)
@@ -232,6 +360,14 @@ module dbp_pred_checker
   assert property (tage_read_i == (tbl_read_i && en_i.tage))
   else $error("TAGE read enable does not follow the table read and the TAGE enable");
 
+  a_itp_read :
+  assert property (itp_read_i == (tbl_read_i && en_i.itp))
+  else $error("ITP read enable does not follow the table read and the ITP enable");
+
+  a_itp_read_needs :
+  assert property (itp_read_i |-> valid_s0_i && room_ok && !sweep_busy_i && en_i.itp)
+  else $error("ITP read without an s0 read or with the ITP off");
+
   a_fire_read :
   assert property (fire_s0_i |-> tbl_read_i)
   else $error("s0 fired without reading the tables");
@@ -264,6 +400,14 @@ module dbp_pred_checker
     else $error("slot %0d of a block with TAGE off does not take the bimodal direction", slot);
   end
 
+  a_itp_off_meta :
+  assert property (s3_valid_i && !s3_meta_i.en.itp |-> s3_meta_i.itp == '0)
+  else $error("block with the ITP off records an ITP meta");
+
+  a_itp_meta :
+  assert property (s3_valid_i |-> s3_meta_i.itp == $past(expect_itp_meta_s2))
+  else $error("ITP meta differs from the s2 lookup with the indirect slot's BTB target");
+
   a_loop_off_lookup :
   assert property (loop_s1_valid_i |-> s1_i.valid && en_s1_i.loop)
   else $error("loop lookup for a block with the loop predictor off");
@@ -284,9 +428,28 @@ module dbp_pred_checker
   assert property (ras_s2_valid_i && !ras_s2_en_i |-> ras_s2_op_i == RasNone)
   else $error("block with the stack off sends a stack operation");
 
+  a_ras_op :
+  assert property (ras_s2_valid_i && ras_s2_en_i |-> ras_s2_op_i == expect_ras_op_s2)
+  else $error("stack operation differs from the kind of the slot that ends the block");
+
   a_ras_off_read :
   assert property (s3_valid_i && !s3_meta_i.en.ras |-> !s3_obs_i.ras_valid)
   else $error("block with the stack off took a return target from the stack");
+
+  // Path steps and the snapshot seen by the block
+  a_path_s0 :
+  assert property (path_s0_i.taken == guess_s0_i.taken && path_s0_i.target == guess_s0_i.next_pc)
+  else $error("s0 path step differs from the guess");
+
+  a_path_s2 :
+  assert property (path_s2_i.taken == s2_i.pred.taken && path_s2_i.target == s2_i.pred.next_pc)
+  else $error("s2 path step differs from the final block");
+
+  a_obs_snapshot :
+  assert property (s3_valid_i |-> s3_obs_i.folds == $past(snap_s0_i.folds, 3)
+                                  && s3_obs_i.itp_folds == $past(snap_s0_i.itp_folds, 3)
+                                  && s3_obs_i.path == $past(snap_s0_i.path, 3))
+  else $error("s3 observation differs from the snapshot of the block's s0 cycle");
 
   // Start state
   a_running :
@@ -319,6 +482,21 @@ module dbp_pred_checker
                    == (s3_valid_i && $past(ras_s2_underflow_i && s2_i.valid)))
   else $error("underflow event differs from the s3 block's s2 underflow");
 
+  a_evt_itp_provided :
+  assert property (evt_itp_provided_i
+                   == (s3_valid_i && $past(expect_itp_provided_s2 && s2_i.valid)))
+  else $error("ITP event differs from the s3 block's end at its indirect slot with the ITP target");
+
+  // ITP corners
+  c_itp_override :
+  cover property (s2_i.valid && s2_i.mismatch && |(ends_at_s2 & itp_slot_s2));
+
+  c_itp_slot1 :
+  cover property (s2_i.valid && ends_at_s2[1] && itp_slot_s2[1]);
+
+  c_itp_hit_disabled :
+  cover property (s2_i.valid && |indirect_s2 && itp_s2_i.hit && !en_s2_i.itp);
+
   // verilog_format: on
 
 endmodule
@@ -350,10 +528,20 @@ bind dbp_pred dbp_pred_checker u_pred_checker (
     .running_i          (pred_reg_running_o),
     .tbl_read_i         (pred_tbl_s0_read_o),
     .tage_read_i        (pred_tage_s0_read_o),
+    .itp_read_i         (pred_itp_s0_read_o),
     .en_s1_i            (en_s1_q),
     .en_s2_i            (en_s2_q),
     .s3_meta_i          (pred_ftq_s3_o.meta),
     .s3_obs_i           (pred_obs_s3_o),
+    .snap_s0_i          (hist_pred_s0_snap_i),
+    .slot_s2_i          (slot_s2_q),
+    .start_pc_s2_i      (start_pc_s2_q),
+    .third_s2_i         (third_s2_q),
+    .slot_target_s2_i   (slot_target_s2_q),
+    .slot_taken_s2_i    (slot_taken_s2),
+    .itp_s2_i           (itp_pred_s2_i),
+    .path_s0_i          (pred_hist_s0_path_o),
+    .path_s2_i          (pred_hist_s2_path_o),
     .ubtb_train_i       (u_ubtb.pred_ubtb_s3_valid_i),
     .loop_s1_valid_i    (pred_loop_s1_valid_o),
     .loop_s2_update_i   (pred_loop_s2_update_o),
@@ -364,5 +552,6 @@ bind dbp_pred dbp_pred_checker u_pred_checker (
     .evt_block_i        (pred_evt_block_o),
     .evt_override_i     (pred_evt_override_o),
     .evt_loop_override_i(pred_evt_loop_override_o),
-    .evt_ras_underflow_i(pred_evt_ras_underflow_o)
+    .evt_ras_underflow_i(pred_evt_ras_underflow_o),
+    .evt_itp_provided_i (pred_evt_itp_provided_o)
 );

@@ -85,10 +85,10 @@ module dbp_ras_checker
 
   function automatic ras_op_e kind_op(cfi_kind_e kind);
     case (kind)
-      CfiCall:    return RasPush;
-      CfiRet:     return RasPop;
-      CfiPopPush: return RasPopPush;
-      default:    return RasNone;
+      CfiCall, CfiIcall: return RasPush;
+      CfiRet:            return RasPop;
+      CfiPopPush:        return RasPopPush;
+      default:           return RasNone;
     endcase
   endfunction
 
@@ -447,6 +447,14 @@ module dbp_ras_checker
 
   c_restore_push :
   cover property (restore_valid_q && restore_op == RasPush);
+
+  c_restore_indirect_call :
+  cover property (ftq_ras_restore_i.valid && !ftq_ras_restore_i.voided &&
+                  ftq_ras_restore_i.kind == CfiIcall);
+
+  c_commit_indirect_call :
+  cover property (ftq_ras_u1_i.valid && ftq_ras_u1_i.meta.en.ras && ftq_ras_u1_i.taken_cfi.valid &&
+                  ftq_ras_u1_i.taken_cfi.kind == CfiIcall);
 
   c_restore_pop :
   cover property (restore_valid_q && restore_op == RasPop && restore_snap.count != '0);

@@ -45,10 +45,10 @@ module dbp_ras_formal
   // Stack operation of a control-flow kind
   function automatic ras_op_e kind_op(cfi_kind_e kind);
     case (kind)
-      CfiCall:    return RasPush;
-      CfiRet:     return RasPop;
-      CfiPopPush: return RasPopPush;
-      default:    return RasNone;
+      CfiCall, CfiIcall: return RasPush;
+      CfiRet:            return RasPop;
+      CfiPopPush:        return RasPopPush;
+      default:           return RasNone;
     endcase
   endfunction
 

@@ -24,8 +24,11 @@ CFI_IJUMP = 3
 CFI_CALL = 4
 CFI_RET = 5
 CFI_POP_PUSH = 6
+CFI_ICALL = 7
 
-OP_KIND = {OP_PUSH: CFI_CALL, OP_POP: CFI_RET, OP_POP_PUSH: CFI_POP_PUSH}
+# Stack operation of each kind: a direct or an indirect call pushes
+KIND_OP = {CFI_CALL: OP_PUSH, CFI_ICALL: OP_PUSH, CFI_RET: OP_POP, CFI_POP_PUSH: OP_POP_PUSH}
+CALL_KINDS = [CFI_CALL, CFI_ICALL]
 PLAIN_KINDS = [CFI_NONE, CFI_COND, CFI_JUMP, CFI_IJUMP]
 ALL_OPS = [OP_NONE, OP_PUSH, OP_POP, OP_POP_PUSH]
 
@@ -33,8 +36,9 @@ ALL_OPS = [OP_NONE, OP_PUSH, OP_POP, OP_POP_PUSH]
 UPDATE_HEAD_BITS = 1 + 1 + 6 + 16 + (1 + 4 + 3 + 1 + 38) + 4
 
 # ctrl_en_t, which follows the start PC in the meta
-EN_BITS = 4
+EN_BITS = 5
 EN_RAS = 1 << 3
+EN_OTHERS = ((1 << EN_BITS) - 1) & ~EN_RAS
 
 
 class Mismatch(AssertionError):
@@ -58,10 +62,17 @@ class TrueBlock:
     offset: int
     rvc: int
     plain_kind: int
+    call_kind: int
 
     @property
     def kind(self):
-        return OP_KIND.get(self.op, self.plain_kind)
+        if self.op == OP_PUSH:
+            return self.call_kind
+        if self.op == OP_POP:
+            return CFI_RET
+        if self.op == OP_POP_PUSH:
+            return CFI_POP_PUSH
+        return self.plain_kind
 
     @property
     def cfi_pc(self):
@@ -75,7 +86,7 @@ class TrueBlock:
 def make_block(rng, op):
     start_pc = rng.getrandbits(PC_BITS)
     offset = rng.randint(start_pc & 0xF, 0xF)
-    return TrueBlock(start_pc, op, offset, rng.getrandbits(1), rng.choice(PLAIN_KINDS))
+    return TrueBlock(start_pc, op, offset, rng.getrandbits(1), rng.choice(PLAIN_KINDS), rng.choice(CALL_KINDS))
 
 
 @dataclass
@@ -203,9 +214,9 @@ class RasBench:
         rest_bits = meta_bits - PC_BITS - EN_BITS
         enables = EN_RAS if ras_en else 0
         if self.knobs.ras_off_rate:
-            enables |= self.rng.getrandbits(EN_BITS - 1)
+            enables |= self.rng.getrandbits(EN_BITS) & EN_OTHERS
         else:
-            enables |= EN_RAS - 1
+            enables |= EN_OTHERS
         meta = (block.start_pc << (meta_bits - PC_BITS)) | (enables << rest_bits) | self.rng.getrandbits(rest_bits)
         self.dut.ftq_ras_u1_i.value = (head << meta_bits) | meta
 
@@ -260,7 +271,7 @@ class RasBench:
         wrong = [entry for entry in ready if entry.true is None]
         if wrong and pending and self.rng.random() < self.knobs.wrong_redirect_rate:
             entry = self.rng.choice(wrong)
-            kind = self.rng.choice([CFI_CALL, CFI_RET, CFI_POP_PUSH, CFI_COND, CFI_NONE])
+            kind = self.rng.choice([CFI_CALL, CFI_ICALL, CFI_RET, CFI_POP_PUSH, CFI_COND, CFI_IJUMP, CFI_NONE])
             pc = self.rng.getrandbits(PC_BITS)
             self.cover["redirect_wrong_path"] += 1
             return entry, (pc & 0xF, kind, self.rng.getrandbits(1), int(self.rng.random() < 0.2), pc)
@@ -338,6 +349,8 @@ class RasBench:
             idx, block, ras_en = self.u1_pending
             self.drive_update(idx, block, ras_en)
             self.u2_pending = (block.op if ras_en else OP_NONE, block.push_addr)
+            if ras_en and block.kind == CFI_ICALL:
+                self.cover["commit_icall"] += 1
             if not ras_en and block.op != OP_NONE:
                 self.cover["disabled_commit_op"] += 1
             self.u1_pending = None
@@ -348,13 +361,15 @@ class RasBench:
         if redirect is not None:
             entry, (offset, kind, rvc, voided, pc) = redirect
             self.drive_restore(entry.idx, offset, kind, rvc, voided, pc)
-            op = OP_NONE if voided else {CFI_CALL: OP_PUSH, CFI_RET: OP_POP, CFI_POP_PUSH: OP_POP_PUSH}.get(kind, OP_NONE)
+            op = OP_NONE if voided else KIND_OP.get(kind, OP_NONE)
             addr = after_call(pc, rvc)
             # An entry with the stack disabled restores its snapshot and applies no operation
             applied = op if entry.ras_en else OP_NONE
             self.pending_restore = (entry.idx, applied, addr)
             self.apply_redirect(entry, voided, op, addr)
             self.cover[f"restore_op_{applied}"] += 1
+            if kind == CFI_ICALL and applied == OP_PUSH:
+                self.cover["restore_icall"] += 1
             if not entry.ras_en and op != OP_NONE:
                 self.cover["disabled_restore_op"] += 1
             if s2 is not None and self.rng.random() < knobs.squashed_s2_rate:

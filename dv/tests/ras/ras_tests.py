@@ -40,12 +40,13 @@ async def run_stream(dut, salt, ops, knobs=None, limit=200_000):
 
 @cocotb.test()
 async def test_calls_and_returns(dut):
-    """Calls and returns on a mostly predicted path."""
+    """Direct and indirect calls and returns on a mostly predicted path."""
     rng = rng_for(1)
     bench = await run_stream(dut, 1, random_ops(rng, 800), Knobs(diverge_rate=0.03))
     require(bench, "s1_checked", 500)
     require(bench, "restore_op_1")
     require(bench, "restore_op_2")
+    require(bench, "commit_icall", 50)
 
 
 @cocotb.test()
@@ -110,6 +111,8 @@ async def test_wrong_path_undo(dut):
         "back_to_back_redirects",
         "restore_meets_u2",
         "s2_meets_u2_push",
+        "restore_icall",
+        "commit_icall",
     ):
         require(bench, name)
 
