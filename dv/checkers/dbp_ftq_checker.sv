@@ -87,6 +87,7 @@ module dbp_ftq_checker
   offset_t commit_end_offset;
   ftq_meta_t commit_meta;
   entry_mask_t written_q;
+  entry_mask_t meta_written_q;
   entry_mask_t reserved_q;
   entry_mask_t reserved_d;
   logic first_after_restart_q;
@@ -194,6 +195,20 @@ module dbp_ftq_checker
   always_ff @(posedge clk_i) begin
     if (pred_ftq_s3_i.valid) begin
       meta_q[pred_ftq_s3_i.idx] <= pred_ftq_s3_i.meta;
+    end
+  end
+
+  // Mark the entries that s3 wrote since their reservation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_written_q <= '0;
+    end else begin
+      if (pred_ftq_s0_fire_i) begin
+        meta_written_q[ftq_pred_idx_o] <= 1'b0;
+      end
+      if (pred_ftq_s3_i.valid) begin
+        meta_written_q[pred_ftq_s3_i.idx] <= 1'b1;
+      end
     end
   end
 
@@ -437,6 +452,12 @@ module dbp_ftq_checker
     commit_ok |=> ftq_upd_u1_o.end_offset == $past(commit_end_offset));
 
   a_commit_meta: assert property (commit_ok |=> ftq_upd_u1_o.meta == $past(commit_meta));
+
+  // The enables and ITP meta of a commit are the ones s3 wrote for its entry
+  a_train_meta: assert property (
+    commit_ok |-> meta_written_q[commit_idx]
+    ##1 ftq_upd_u1_o.meta.en == $past(commit_meta.en)
+        && ftq_upd_u1_o.meta.itp == $past(commit_meta.itp));
 
   // The backend commits only blocks that fetch has taken
   a_commit_fetched: assert property (commit_ok |-> fetch_count != '0);

@@ -3,8 +3,9 @@
 module dbp_ftq_formal
   import dbp_pkg::*;
 #(
-    parameter  int unsigned Depth    = 4,
-    localparam int unsigned IdxWidth = $clog2(Depth)
+    parameter  int unsigned Depth     = 4,
+    parameter  bit          MetaCheck = 1'b0,
+    localparam int unsigned IdxWidth  = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -29,6 +30,12 @@ module dbp_ftq_formal
 
   typedef logic [IdxWidth-1:0] idx_t;
   typedef logic [IdxWidth:0] count_t;
+
+  // ITP part and enables of the training meta
+  typedef struct packed {
+    ctrl_en_t  en;
+    itp_meta_t itp;
+  } itp_train_t;
 
   localparam count_t DepthCount = count_t'(Depth);
 
@@ -574,5 +581,96 @@ module dbp_ftq_formal
 
   c_override :
   cover property (@(posedge clk_i) rst_ni && override);
+
+  // Training meta
+
+  // Leave the meta out unless asked for. The stack proof instantiates this
+  // harness, and the meta memory in its cone makes that proof ten times slower.
+  if (MetaCheck) begin : g_meta_check
+    logic [Depth-1:0] meta_written_q;
+    itp_train_t meta_ref_q[Depth];
+    logic commit_written_q;
+    itp_train_t commit_meta_q;
+    itp_train_t upd_meta;
+    count_t age_s3;
+    count_t younger_s3;
+
+    // Mark the entries that s3 wrote since their reservation
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        meta_written_q <= '0;
+      end else begin
+        if (fire_s0) begin
+          meta_written_q[idx_t'(pred_idx)] <= 1'b0;
+        end
+        if (pred_s3.valid) begin
+          meta_written_q[idx_s3_q] <= 1'b1;
+        end
+      end
+    end
+
+    // Copy the enables and ITP meta as s3 writes them
+    always_ff @(posedge clk_i) begin
+      if (pred_s3.valid) begin
+        meta_ref_q[idx_s3_q] <= '{en: s3_meta_i.en, itp: s3_meta_i.itp};
+      end
+    end
+
+    // Take the entry's meta when its commit is accepted at u0
+    always_ff @(posedge clk_i) begin
+      if (commit_ok) begin
+        commit_written_q <= meta_written_q[oldest_q];
+        commit_meta_q    <= meta_ref_q[oldest_q];
+      end
+    end
+
+    assign upd_meta = '{en: upd_u1.meta.en, itp: upd_u1.meta.itp};
+
+    // A commit in u1 trains with the meta that s3 wrote for its entry since
+    // the entry was reserved
+    a_train_meta :
+    assert property (@(posedge clk_i)
+        !rst_ni || first_q || !upd_u1.valid || (commit_written_q && upd_meta == commit_meta_q));
+
+    // The s3 block is the youngest after the blocks in s1 and s2
+    assign age_s3 = age_of(idx_s3_q, oldest_q);
+    assign younger_s3 = count_t'(valid_s1_q) + count_t'(valid_s2_q);
+
+    l_stage_s3_youngest :
+    assert property (@(posedge clk_i)
+        !rst_ni || !valid_s3_q || (live_q > younger_s3 && age_s3 == live_q - count_t'(1) - younger_s3));
+
+    // Requests of the blocks in s1 to s3 were taken too recently to commit
+    l_stages_recent :
+    assert property (@(posedge clk_i)
+        !rst_ni || ((!valid_s1_q || !taken_q[idx_s1_q])
+                    && (!valid_s2_q || !taken_q[idx_s2_q] || taken_age_q[idx_s2_q] <= 3'd1)
+                    && (!valid_s3_q || !taken_q[idx_s3_q] || taken_age_q[idx_s3_q] <= 3'd2)));
+
+    // Entries past s3 hold their meta, in the design as in the reference
+    for (genvar entry = 0; entry < Depth; entry++) begin : g_meta
+      ftq_meta_t design_meta;
+      itp_train_t model_meta;
+      logic in_stages;
+
+      assign design_meta = u_ftq.u_meta_ram.g_flop.mem_q[entry];
+      assign model_meta = meta_ref_q[entry];
+      assign in_stages = (valid_s1_q && idx_s1_q == idx_t'(entry))
+                      || (valid_s2_q && idx_s2_q == idx_t'(entry))
+                      || (valid_s3_q && idx_s3_q == idx_t'(entry));
+
+      l_meta_written :
+      assert property (@(posedge clk_i)
+          !rst_ni || !held_q[entry] || in_stages || meta_written_q[entry]);
+
+      l_meta_matches :
+      assert property (@(posedge clk_i)
+          !rst_ni || !meta_written_q[entry]
+          || (design_meta.en == model_meta.en && design_meta.itp == model_meta.itp));
+    end
+
+    c_train_itp :
+    cover property (@(posedge clk_i) rst_ni && upd_u1.valid && upd_u1.meta.en.itp);
+  end
 
 endmodule
