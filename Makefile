@@ -69,7 +69,7 @@ formal-planted:
 
 # Prediction accuracy of the model on long traces, outside CI
 accuracy:
-	@echo "accuracy: TAGE path against gshare on the model"
+	@echo "accuracy: TAGE path against gshare, and indirect targets with and without the ITP, on the model"
 	$(PYTHON) dv/accuracy/run.py
 
 # Loop predictor on the nested-loop workloads of the model, outside CI
@@ -77,9 +77,9 @@ accuracy-loop:
 	@echo "accuracy-loop: TAGE path with and without the loop predictor on the model"
 	$(PYTHON) dv/accuracy/run.py --loop
 
-# Accuracy of the design over short traces against gshare, and its loop predictor, outside CI
+# Accuracy of the design over short traces against gshare, and its loop predictor and ITP, outside CI
 accuracy-rtl:
-	@echo "accuracy-rtl: TAGE path on the RTL against gshare, and the loop predictor on the RTL"
+	@echo "accuracy-rtl: TAGE path on the RTL against gshare, and the loop predictor and ITP on the RTL"
 	$(PYTHON) dv/accuracy/rtl.py
 
 clean:

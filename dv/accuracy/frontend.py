@@ -1,4 +1,4 @@
-"""Block-based decoupled front end at model level, with a choice of direction predictor."""
+"""Block-based decoupled front end at model level, with a choice of direction predictor and the ITP."""
 
 import heapq
 import random
@@ -7,11 +7,13 @@ from collections import Counter
 from model.bim import Bimodal, base_train_mask
 from model.btb import Btb
 from model.defs import LAST_OFFSET, PC_MASK, CfiKind, Commit, Meta, TakenCfi, make_pc, next_chunk_pc
-from model.history import Folds, GlobalHistory, block_bits, redirect_bits
+from model.history import Folds, GlobalHistory, ItpFolds, block_bits, redirect_bits
+from model.itp import INDIRECT_KINDS, Itp, indirect_slot, trains
 from model.loop import LoopPredictor
 from model.tage import Tage, slot_outcomes
 
 COND = int(CfiKind.COND)
+INDIRECT = tuple(int(kind) for kind in INDIRECT_KINDS)
 FOLD_KEY_MASK = (1 << 640) - 1
 CHECKPOINT_KEYS = 256
 
@@ -19,7 +21,8 @@ CHECKPOINT_KEYS = 256
 class FoldCache:
     """Folded histories by the newest 640 history bits, which are all that the folds read."""
 
-    def __init__(self, limit=200000):
+    def __init__(self, make=Folds.of, limit=200000):
+        self.make = make
         self.limit = limit
         self.table = {}
         self.hits = 0
@@ -30,7 +33,7 @@ class FoldCache:
         if folds is None:
             if len(self.table) >= self.limit:
                 self.table.clear()
-            folds = Folds.of(key)
+            folds = self.make(key)
             self.table[key] = folds
         else:
             self.hits += 1
@@ -181,7 +184,7 @@ class Gshare(Direction):
 
 # Final block prediction, as in the prediction specification
 
-def final_block(start_pc, lookup, directions):
+def final_block(start_pc, lookup, directions, targets):
     slots = lookup.slots
     taken = [False, False]
     for position, slot in enumerate(slots):
@@ -189,9 +192,9 @@ def final_block(start_pc, lookup, directions):
             taken[position] = bool(directions[position]) if slot.kind == CfiKind.COND else True
     chunk = start_pc >> 4
     if slots[0].valid and taken[0]:
-        end, block_taken, next_pc = slots[0].offset, True, slots[0].target
+        end, block_taken, next_pc = slots[0].offset, True, targets[0]
     elif slots[1].valid and taken[1]:
-        end, block_taken, next_pc = slots[1].offset, True, slots[1].target
+        end, block_taken, next_pc = slots[1].offset, True, targets[1]
     elif lookup.third:
         step = 1 if slots[1].rvc else 2
         end, block_taken = slots[1].offset, False
@@ -215,9 +218,26 @@ class FrontEnd:
     correct-path block depth places after it, as the top-level testbench measures the
     design's training delay. Delays, a map from delay to weight, then draws each block's
     delay in place of depth.
+
+    With itp set, the model's ITP gives the target of each block's indirect slot, from the
+    folded global history and the path history before the block, and trains at commit.
+    Without it the indirect slot takes its BTB target. The path history is kept and
+    repaired either way, as the prediction specification states. There is no return stack,
+    so returns take their BTB target. With sample_every set, the useful counters of TAGE
+    and the useful bits of the ITP are sampled after every sample_every commits.
     """
 
-    def __init__(self, direction, depth=20, wrong_path=True, wrong_path_time=True, delays=None, seed=1):
+    def __init__(
+        self,
+        direction,
+        depth=20,
+        wrong_path=True,
+        wrong_path_time=True,
+        delays=None,
+        seed=1,
+        itp=False,
+        sample_every=None,
+    ):
         longest = max(delays) if delays else depth
         if 2 * max(depth, longest) >= CHECKPOINT_KEYS:
             raise ValueError(f"depth {max(depth, longest)} needs more than {CHECKPOINT_KEYS} checkpoint keys")
@@ -231,12 +251,16 @@ class FrontEnd:
         self.delay_weights = list(delays.values()) if delays else None
         self.rng = random.Random(seed)
         self.btb = Btb()
+        self.itp = Itp() if itp else None
+        self.itp_folds = FoldCache(ItpFolds.of)
         self.history = GlobalHistory()
-        self.path_history = GlobalHistory()
+        self.correct_history = GlobalHistory()
         self.time = 0
         self.serial = 0
         self.inflight = []
         self.stats = Counter()
+        self.sample_every = sample_every
+        self.samples = []
 
     def _delay(self):
         if self.delay_values is None:
@@ -246,30 +270,53 @@ class FrontEnd:
     def _retire_due(self):
         inflight = self.inflight
         while inflight and inflight[0][0] <= self.time:
-            _, _, start_pc, slots, meta, commit, end_offset = heapq.heappop(inflight)
+            _, _, start_pc, slots, (meta, itp_meta), commit, end_offset = heapq.heappop(inflight)
             for write in self.btb.train(Meta(start_pc, slots), end_offset, commit):
                 self.btb.apply(write)
             self.direction.train(start_pc, slots, meta, commit, end_offset)
+            if self.itp is not None and trains(True, slots, commit.taken_cfi):
+                writes, _ = self.itp.train(itp_meta, commit.taken_cfi.target)
+                for write in writes:
+                    self.itp.apply(write)
             self.stats["commits"] += 1
+            if self.sample_every and self.stats["commits"] % self.sample_every == 0:
+                self.samples.append((self.stats["commits"], useful_shares(self.direction, self.itp)))
 
     def _predict(self, start_pc):
         lookup = self.btb.lookup(start_pc)
-        directions, meta = self.direction.predict(start_pc, lookup.slots, self.history)
-        final = final_block(start_pc, lookup, directions)
-        self.direction.speculate(self.time % CHECKPOINT_KEYS, meta, final[4])
-        return lookup, meta, final
+        slots = lookup.slots
+        directions, meta = self.direction.predict(start_pc, slots, self.history)
 
-    def _wrong_path(self, next_pc, bits):
-        """Blocks predicted past a misprediction until it resolves; they never train."""
+        # Indirect slot target from the ITP, read only for a block that has one because no other block trains it
+        targets = [slot.target for slot in slots]
+        itp_meta = None
+        indirect = indirect_slot(slots) if self.itp is not None else None
+        if indirect is not None:
+            folds = self.itp_folds.get(self.history.bits)
+            pred = self.itp.predict(start_pc, folds, self.history.path, slots[indirect].target)
+            if pred.hit:
+                targets[indirect] = pred.target
+            itp_meta = pred.meta
+
+        final = final_block(start_pc, lookup, directions, targets)
+        self.direction.speculate(self.time % CHECKPOINT_KEYS, meta, final[4])
+        return lookup, (meta, itp_meta), final
+
+    def _speculate(self, block_taken, next_pc, bits):
         self.history.shift(bits.count, bits.bits)
+        self.history.shift_path(block_taken, next_pc)
+
+    def _wrong_path(self, block_taken, next_pc, bits):
+        """Blocks predicted past a misprediction until it resolves; they never train."""
+        self._speculate(block_taken, next_pc, bits)
         if not self.wrong_path_time:
             return
         for _ in range(self.depth - 1):
             self._retire_due()
             self.time += 1
             if self.wrong_path:
-                _, _, (_, _, next_pc, wrong_bits, _) = self._predict(next_pc)
-                self.history.shift(wrong_bits.count, wrong_bits.bits)
+                _, _, (_, wrong_taken, next_pc, wrong_bits, _) = self._predict(next_pc)
+                self._speculate(wrong_taken, next_pc, wrong_bits)
                 self.stats["wrong_path_blocks"] += 1
 
     def run(self, stream, limit=None):
@@ -284,6 +331,7 @@ class FrontEnd:
             straddle_start = None
             lookup, meta, (end, block_taken, next_pc, bits, slot_taken) = self._predict(start_pc)
             snapshot = self.history.snapshot()
+            path_snapshot = self.history.path
             predicted_at = self.time
             self.time += 1
             stats["blocks"] += 1
@@ -316,6 +364,13 @@ class FrontEnd:
                         guess, source = True, "cond_miss_btb"
                     if guess != bool(taken):
                         stats[source] += 1
+                elif kind in INDIRECT:
+                    # A reached indirect slot is always the block's taken end, so its target is the next PC
+                    stats["indirect_branches"] += 1
+                    if entry is None or entry[0].kind not in INDIRECT_KINDS:
+                        stats["indirect_miss_btb"] += 1
+                    elif next_pc != nexts[index]:
+                        stats["indirect_miss_target"] += 1
                 if block_taken and offset == end:
                     redirect = not (taken and nexts[index] == next_pc)
                     break
@@ -345,21 +400,23 @@ class FrontEnd:
                 stats["redirects"] += 1
                 layout = [(slot.valid, slot.offset, slot.kind == CfiKind.COND) for slot in lookup.slots]
                 actual = redirect_bits(layout, last_offset, CfiKind(kinds[index]), bool(takens[index]))
-                self._wrong_path(next_pc, bits)
+                self._wrong_path(block_taken, next_pc, bits)
                 self.direction.recover(
                     predicted_at % CHECKPOINT_KEYS, last_offset, CfiKind(kinds[index]), bool(takens[index])
                 )
-                self.history.restore(snapshot)
+                self.history.restore(snapshot, path_snapshot)
                 self.history.shift(actual.count, actual.bits)
+                self.history.shift_path(kinds[index] != CfiKind.NONE and bool(takens[index]), nexts[index])
                 end_offset = last_offset
             else:
                 actual = bits
-                self.history.shift(bits.count, bits.bits)
+                self._speculate(block_taken, next_pc, bits)
                 end_offset = end
 
-            # The history after a redirect must equal the correct path's
-            self.path_history.shift(actual.count, actual.bits)
-            if self.history.bits != self.path_history.bits:
+            # The history and path history after a redirect must equal the correct path's
+            self.correct_history.shift(actual.count, actual.bits)
+            self.correct_history.shift_path(bool(takens[index]), nexts[index])
+            if (self.history.bits, self.history.path) != (self.correct_history.bits, self.correct_history.path):
                 raise AssertionError(f"history differs from the correct path after block at {start_pc << 1:#x}")
 
             # Train blocks in the order they fall due, which is program order for a fixed depth
@@ -369,3 +426,15 @@ class FrontEnd:
             position = index + 1
         return stats
 
+
+def useful_shares(direction, itp):
+    """Share of nonzero TAGE useful counters per table, T1 first, then of set ITP useful bits."""
+    shares = []
+    tage = getattr(direction, "tage", None)
+    if tage is not None:
+        for table in tage.useful:
+            shares.append(sum(1 for row in table for value in row if value) / (len(table) * len(table[0])))
+    if itp is not None:
+        for table in itp.useful:
+            shares.append(sum(1 for value in table if value) / len(table))
+    return tuple(shares)

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Conditional-branch accuracy of the design over short traces, against a gshare under the same delay."""
+"""Conditional-branch accuracy of the design over short traces, against a gshare under the same delay,
+and its indirect target accuracy with the ITP enabled and disabled."""
 
 import argparse
 import json
@@ -9,6 +10,7 @@ import pickle
 import subprocess
 import sys
 import time
+from collections import Counter
 from pathlib import Path
 from types import SimpleNamespace
 
@@ -19,15 +21,20 @@ for path in (HERE, DV_DIR):
     if str(path) not in sys.path:
         sys.path.insert(0, str(path))
 
-from frontend import FrontEnd, Gshare, LoopTagePath, TagePath  # noqa: E402
+from frontend import INDIRECT, FrontEnd, Gshare, LoopTagePath, TagePath  # noqa: E402
+from model.control import CTRL_ITP_EN, CTRL_LOOP_EN, CTRL_RESET  # noqa: E402
 from programs import GCC, QEMU, TraceError  # noqa: E402
-from run import LOOP_WORKLOADS, build_streams, change, reduction  # noqa: E402
+from run import LOOP_WORKLOADS, WITH_ITP, build_streams, change, reduction  # noqa: E402
 from traces import LOOKAHEAD, read_trace, stream_prefix, write_trace  # noqa: E402
 
 BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TEST_FILE = DV_DIR / "tests" / "test_top_accuracy.py"
-MODELS = {"gshare": Gshare, "TAGE": TagePath, "TAGE+loop": LoopTagePath}
+CTRL_TEST_FILE = HERE / "ctrl_runs.py"
+MODELS = {"gshare": Gshare, "TAGE": TagePath, "TAGE+loop": LoopTagePath, "TAGE+ITP": TagePath}
 DEFAULT_INSTRUCTIONS = 50000
+
+# The TAGE-path runs with the ITP disabled as well
+ITP_OFF_CTRL = CTRL_RESET & ~CTRL_LOOP_EN & ~CTRL_ITP_EN
 
 
 def log(message):
@@ -78,26 +85,41 @@ def make_traces(args, trace_dir, comments):
 
 # Design runs
 
-def run_design(args, trace_dir, figures_dir, runs):
+def run_design(args, trace_dir, figures_dir, runs, ctrl_runs):
     env = dict(os.environ)
     env["DBP_ACCURACY_TRACES"] = str(trace_dir)
     env["DBP_ACCURACY_RUNS"] = ",".join(f"{file_name(name)}:{loop}" for name, loop in runs)
+    env["DBP_ACCURACY_CTRL_RUNS"] = ",".join(f"{file_name(name)}:{ctrl:#x}" for name, ctrl in ctrl_runs)
     env["DBP_ACCURACY_FIGURES"] = str(figures_dir)
-    command = [sys.executable, "-m", "pytest", "-v", "-p", "no:cacheprovider", str(TEST_FILE), "-k", "rtl_trace"]
+    command = [sys.executable, "-m", "pytest", "-v", "-p", "no:cacheprovider", str(TEST_FILE)]
+    if ctrl_runs:
+        command += [str(CTRL_TEST_FILE)]
+    command += ["-k", "rtl_trace or ctrl_trace"]
     if args.jobs > 1:
         command += ["-n", str(args.jobs)]
-    log(f"running {len(runs)} design runs on {args.jobs} workers: {' '.join(command[1:])}")
+    log(f"running {len(runs) + len(ctrl_runs)} design runs on {args.jobs} workers: {' '.join(command[1:])}")
     return subprocess.run(command, cwd=ROOT, env=env).returncode
+
+
+def ctrl_figures_name(name, ctrl):
+    """Figures file that ctrl_runs.py writes for one run."""
+    return f"{file_name(name)}-ctrl{ctrl:02x}.json"
+
+
+def indirect_count(trace, count):
+    stream = stream_prefix(read_trace(trace), count)
+    return sum(1 for kind in stream.kind if kind in INDIRECT)
 
 
 # Model runs
 
 def run_model(job):
-    trace, model, delays, count = job
+    key, trace, model, delays, count = job
     stream = stream_prefix(read_trace(trace), count)
-    front_end = FrontEnd(MODELS[model](), wrong_path=False, wrong_path_time=False, delays=delays)
-    stats = front_end.run(stream)
-    return trace, model, stats["cond_branches"], stats["cond_miss_direction"]
+    front_end = FrontEnd(
+        MODELS[model](), wrong_path=False, wrong_path_time=False, delays=delays, itp=model in WITH_ITP
+    )
+    return key, front_end.run(stream)
 
 
 def per_kilo(misses, branches):
@@ -171,6 +193,57 @@ def report_loop(rows):
     return rate_on, rate_off
 
 
+def report_itp(rows):
+    header = (
+        f"{'workload':28} {'instr':>8} {'indirect':>8} {'ITP_EN=1':>9} {'ITP_EN=0':>9} {'reduction':>9} "
+        f"{'provided':>8}   {'cond 1':>7} {'cond 0':>7}   {'model 1':>8} {'model 0':>8}"
+    )
+    log("")
+    log("ITP on the design: indirect target mispredictions per 1000 indirect jumps and calls, LOOP_EN = 0")
+    log("(every redirect of an indirect jump or call, BTB misses included; provided: blocks written with the ITP")
+    log("target, wrong-path blocks included; cond: conditional direction mispredictions per 1000 conditional")
+    log("branches; model: the TAGE path with and without the ITP at each run's training delays)")
+    log(header)
+    log("-" * len(header))
+    totals = Counter()
+
+    def add(group, misses, branches):
+        totals[group] += misses
+        totals[f"{group}_branches"] += branches
+        return per_kilo(misses, branches)
+
+    def rate(group):
+        return per_kilo(totals[group], totals[f"{group}_branches"])
+
+    for row in rows:
+        on, off, model_on, model_off = row["on"], row["off"], row["model_on"], row["model_off"]
+        log(
+            f"{row['name']:28} {on['committed_instructions']:8d} {on['indirect_branches']:8d} "
+            f"{add('on', on['indirect_target_misses'], on['indirect_branches']):9.2f} "
+            f"{add('off', off['indirect_target_misses'], off['indirect_branches']):9.2f} "
+            f"{reduction(rate_of(on), rate_of(off)):>9} {on['itp_provided']:8d}   "
+            f"{on['direction_per_kilobranch']:7.2f} {off['direction_per_kilobranch']:7.2f}   "
+            f"{add('model_on', model_misses(model_on), model_on['indirect_branches']):8.2f} "
+            f"{add('model_off', model_misses(model_off), model_off['indirect_branches']):8.2f}"
+        )
+    log("-" * len(header))
+    log(
+        f"{'programs with indirect CFIs':28} {'':8} {totals['on_branches']:8d} {rate('on'):9.2f} {rate('off'):9.2f} "
+        f"{reduction(rate('on'), rate('off')):>9} {'':8}   {'':7} {'':7}   "
+        f"{rate('model_on'):8.2f} {rate('model_off'):8.2f}"
+    )
+    return rate("on"), rate("off"), rate("model_on"), rate("model_off")
+
+
+def rate_of(figures):
+    """Indirect target mispredictions per 1000 indirect jumps and calls of one design run."""
+    return per_kilo(figures["indirect_target_misses"], figures["indirect_branches"])
+
+
+def model_misses(stats):
+    return stats["indirect_miss_target"] + stats["indirect_miss_btb"]
+
+
 def main():
     parser = argparse.ArgumentParser(
         description=__doc__.splitlines()[0],
@@ -217,23 +290,37 @@ def main():
     if args.write_traces:
         return 0
 
-    # Run the TAGE path on every trace and the loop predictor on the nested-loop workloads
+    # Run the TAGE path on every trace, the loop predictor on the nested-loop workloads and the
+    # TAGE path with the ITP disabled on the traces that hold indirect jumps or calls
+    indirect = {}
+    for name in workloads:
+        count = indirect_count(trace_dir / f"{file_name(name)}.trace.gz", args.instructions)
+        if count:
+            indirect[name] = count
+    log(f"indirect jumps and calls in {', '.join(f'{name} ({count})' for name, count in indirect.items()) or 'none'}")
     if args.reset_enables:
         runs = [(name, "") for name in workloads]
+        ctrl_runs = []
     else:
         runs = [(name, "0") for name in workloads]
         runs += [(name, "1") for name in workloads if name in LOOP_WORKLOADS]
+        ctrl_runs = [(name, ITP_OFF_CTRL) for name in indirect]
     figures_dir = (args.build_dir / "figures").resolve()
     figures_dir.mkdir(parents=True, exist_ok=True)
     for old in figures_dir.glob("*.json"):
         old.unlink()
-    status = run_design(args, trace_dir, figures_dir, runs)
+    status = run_design(args, trace_dir, figures_dir, runs, ctrl_runs)
     figures = {}
     for name, loop in runs:
         path = figures_dir / f"{file_name(name)}-loop{loop or 'reset'}.json"
         if path.exists():
             figures[(name, loop)] = json.loads(path.read_text())
+    for name, ctrl in ctrl_runs:
+        path = figures_dir / ctrl_figures_name(name, ctrl)
+        if path.exists():
+            figures[(name, "itp0")] = json.loads(path.read_text())
     missing = [f"{name} (LOOP_EN {loop or 'as after reset'})" for name, loop in runs if (name, loop) not in figures]
+    missing += [f"{name} (CTRL {ctrl:#x})" for name, ctrl in ctrl_runs if (name, "itp0") not in figures]
     if missing:
         log(f"design runs without figures: {', '.join(missing)}")
 
@@ -242,28 +329,34 @@ def main():
     model = "TAGE+loop" if args.reset_enables else "TAGE"
     jobs = []
     for name in workloads:
-        run = figures.get((name, tage_loop))
-        if run is None:
-            continue
         trace = str(trace_dir / f"{file_name(name)}.trace.gz")
-        delays = {int(blocks): count for blocks, count in run["training_delays"].items()}
-        for predictor in ("gshare", model):
-            jobs.append((trace, predictor, delays, run["committed_instructions"]))
+        settings = [(tage_loop, predictor, predictor) for predictor in ("gshare", model)]
+        if (name, "itp0") in figures:
+            settings += [(tage_loop, "TAGE+ITP", "ITP on"), ("itp0", "TAGE", "ITP off")]
+        for setting, predictor, label in settings:
+            run = figures.get((name, setting))
+            if run is None:
+                continue
+            delays = {int(blocks): count for blocks, count in run["training_delays"].items()}
+            jobs.append(((name, label), trace, predictor, delays, run["committed_instructions"]))
     log(f"running {len(jobs)} model runs over the same committed instructions")
     results = {}
     with multiprocessing.Pool(max(1, min(args.jobs, len(jobs)))) as pool:
-        for trace, predictor, branches, misses in pool.imap_unordered(run_model, jobs):
-            results[(trace, predictor)] = (branches, misses)
-            log(f"  {Path(trace).name:28} {predictor:9} {branches} branches, {misses} direction mispredictions")
+        for key, stats in pool.imap_unordered(run_model, jobs):
+            results[key] = stats
+            log(
+                f"  {key[0]:28} {key[1]:9} {stats['cond_miss_direction']} of {stats['cond_branches']} "
+                f"direction and {stats['indirect_miss_target'] + stats['indirect_miss_btb']} of "
+                f"{stats['indirect_branches']} indirect target mispredictions"
+            )
 
     rows = []
     for name in workloads:
         run = figures.get((name, tage_loop))
         if run is None:
             continue
-        trace = str(trace_dir / f"{file_name(name)}.trace.gz")
-        gshare = results[(trace, "gshare")]
-        reference = results[(trace, model)]
+        gshare = results[(name, "gshare")]
+        reference = results[(name, model)]
         rows.append(
             {
                 "name": name,
@@ -271,10 +364,10 @@ def main():
                 "branches": run["cond_branches"],
                 "delay": run["mean_training_delay"],
                 "design": run["cond_direction_misses"],
-                "gshare_branches": gshare[0],
-                "gshare": gshare[1],
-                "model_branches": reference[0],
-                "model": reference[1],
+                "gshare_branches": gshare["cond_branches"],
+                "gshare": gshare["cond_miss_direction"],
+                "model_branches": reference["cond_branches"],
+                "model": reference["cond_miss_direction"],
             }
         )
     if rows:
@@ -301,6 +394,29 @@ def main():
     elif args.reset_enables:
         log("")
         log("loop predictor on the RTL: not measured, because --reset-enables writes no CTRL")
+    itp_rows = [
+        {
+            "name": name,
+            "on": figures[(name, tage_loop)],
+            "off": figures[(name, "itp0")],
+            "model_on": results[(name, "ITP on")],
+            "model_off": results[(name, "ITP off")],
+        }
+        for name in workloads
+        if (name, tage_loop) in figures and (name, "itp0") in figures
+    ]
+    if itp_rows:
+        design_on, design_off, model_on, model_off = report_itp(itp_rows)
+        log("")
+        log(
+            f"ITP on the RTL: {design_off:.2f} to {design_on:.2f} indirect target mispredictions per 1000 indirect "
+            f"jumps and calls over short traces ({reduction(design_on, design_off)} fewer), ITP_EN 0 against 1; "
+            f"{model_off:.2f} to {model_on:.2f} ({reduction(model_on, model_off)} fewer) for the model in the "
+            "same harness"
+        )
+    elif args.reset_enables:
+        log("")
+        log("ITP on the RTL: not measured, because --reset-enables writes no CTRL")
     log(f"accuracy-rtl took {time.time() - started:.0f} s")
     return 0 if status == 0 and not missing else 1
 
