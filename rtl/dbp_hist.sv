@@ -24,25 +24,6 @@ module dbp_hist
     input  restore_t     ftq_hist_restore_i
 );
 
-  // Place each table's folds in the checkpoint without their pad bits
-  function automatic int unsigned tage_fold_offset(int unsigned table_idx);
-    int unsigned offset;
-    offset = 0;
-    for (int unsigned lower = 0; lower < table_idx; lower++) begin
-      offset += TageIdxWidth + 2 * tage_tag_width(lower) - 1;
-    end
-    return offset;
-  endfunction
-
-  function automatic int unsigned itp_fold_offset(int unsigned table_idx);
-    int unsigned offset;
-    offset = 0;
-    for (int unsigned lower = 0; lower < table_idx; lower++) begin
-      offset += ItpIdxWidth + 2 * itp_tag_width(lower) - 1;
-    end
-    return offset;
-  endfunction
-
   localparam int unsigned TageFoldBits = tage_fold_offset(TageTables);
   localparam int unsigned ItpFoldBits = itp_fold_offset(ItpTables);
 

@@ -49,10 +49,6 @@ module dbp_itp_train
     return (kind == CfiIjump) || (kind == CfiIcall);
   endfunction
 
-  function automatic itp_tag_t tag_mask(int unsigned table_idx);
-    return itp_tag_t'((1 << itp_tag_width(table_idx)) - 1);
-  endfunction
-
   function automatic lfsr_t lfsr_step(lfsr_t lfsr);
     return {lfsr[ItpLfsrWidth-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
   endfunction
@@ -80,8 +76,9 @@ module dbp_itp_train
   fail_ctr_t fail_ctr_q;
   lfsr_t lfsr_q;
 
-  logic slot_found_u1;
-  offset_t slot_offset_u1;
+  logic [NumSlots-1:0] slot_indirect_u1;
+  logic [NumSlots-1:0] slot_at_cfi_u1;
+  logic slot_trains_u1;
   logic taken_indirect_u1;
   logic trains_u1;
   plan_t plan_u1;
@@ -112,23 +109,22 @@ module dbp_itp_train
 
   // Stage u1
 
-  // Find the block's indirect slot, the first valid one of an indirect kind
+  // Find the indirect slots and the slot at the taken CFI
   always_comb begin
-    slot_found_u1  = 1'b0;
-    slot_offset_u1 = '0;
-    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
-      logic indirect;
-      indirect = indirect_kind(ftq_itp_u1_i.meta.btb.slot[slot].kind);
-      if (ftq_itp_u1_i.meta.btb.slot[slot].valid && indirect) begin
-        slot_found_u1  = 1'b1;
-        slot_offset_u1 = ftq_itp_u1_i.meta.btb.slot[slot].offset;
-      end
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_indirect_u1[slot] = ftq_itp_u1_i.meta.btb.slot[slot].valid
+                            && indirect_kind(ftq_itp_u1_i.meta.btb.slot[slot].kind);
+      slot_at_cfi_u1[slot] = ftq_itp_u1_i.meta.btb.slot[slot].offset
+                          == ftq_itp_u1_i.taken_cfi.offset;
     end
   end
 
+  // Train when the block's first indirect slot is the taken CFI
+  assign slot_trains_u1 = slot_indirect_u1[0] ? slot_at_cfi_u1[0]
+                                              : slot_indirect_u1[1] && slot_at_cfi_u1[1];
+
   assign taken_indirect_u1 = indirect_kind(ftq_itp_u1_i.taken_cfi.kind);
-  assign trains_u1 = ftq_itp_u1_i.taken_cfi.valid && taken_indirect_u1 && slot_found_u1
-                  && (slot_offset_u1 == ftq_itp_u1_i.taken_cfi.offset);
+  assign trains_u1 = ftq_itp_u1_i.taken_cfi.valid && taken_indirect_u1 && slot_trains_u1;
 
   // Plan the provider write, the useful bit and the allocation. Both target
   // compares are made here so that u2 only picks the table.
@@ -151,7 +147,7 @@ module dbp_itp_train
       plan_u1.provider[t] = (provider == itp_prov_t'(t + 1));
       plan_u1.longer[t]   = (provider <= itp_prov_t'(t));
       plan_u1.row[t]      = ftq_itp_u1_i.meta.itp.idx[t];
-      plan_u1.tag[t]      = ftq_itp_u1_i.meta.itp.tag[t] & tag_mask(t);
+      plan_u1.tag[t]      = ftq_itp_u1_i.meta.itp.tag[t];
     end
 
     plan_u1.useful_set = (provider != '0) && provider_hit && !alt_hit;

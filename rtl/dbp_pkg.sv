@@ -156,6 +156,26 @@ package dbp_pkg;
     pc_t target;
   } path_step_t;
 
+  // Positions of each table's folds in a history checkpoint, which stores
+  // them without their pad bits
+  function automatic int unsigned tage_fold_offset(int unsigned table_idx);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned lower = 0; lower < table_idx; lower++) begin
+      offset += TageIdxWidth + 2 * tage_tag_width(lower) - 1;
+    end
+    return offset;
+  endfunction
+
+  function automatic int unsigned itp_fold_offset(int unsigned table_idx);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned lower = 0; lower < table_idx; lower++) begin
+      offset += ItpIdxWidth + 2 * itp_tag_width(lower) - 1;
+    end
+    return offset;
+  endfunction
+
   // Global history
   localparam int unsigned GhrLen = 1024;
   localparam int unsigned GhrPtrWidth = 10;
