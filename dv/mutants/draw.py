@@ -272,6 +272,22 @@ def mutable_lines(path):
     return result
 
 
+def changed_lines(file_name, revision):
+    """Line numbers of a file that were added or changed since a revision, all of a new file."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{revision}:{file_name}"], cwd=ROOT,
+                           capture_output=True)
+    if known.returncode != 0:
+        return None
+    result = subprocess.run(["git", "diff", "-U0", revision, "--", file_name], cwd=ROOT,
+                            capture_output=True, text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def random_source(key, folder):
     """A byte stream fixed by the key, for shuf."""
     path = Path(folder) / (hashlib.sha256(key.encode()).hexdigest()[:16] + ".bin")
@@ -337,6 +353,8 @@ def main():
     parser.add_argument("--seed", type=int, required=True, help="seed of the shuf random source")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--dry-run", action="store_true", help="print the rows without appending")
+    parser.add_argument("--since", metavar="REV",
+                        help="draw only lines added or changed since this git revision")
     args = parser.parse_args()
 
     rows = load_table(args.table)
@@ -358,6 +376,10 @@ def main():
                 return 1
             count = int(count_text)
             lines = [line for line in mutable_lines(ROOT / file_name) if (file_name, line[1]) not in taken]
+            if args.since:
+                changed = changed_lines(file_name, args.since)
+                if changed is not None:
+                    lines = [line for line in lines if line[0] in changed]
             control = [line for line in lines if line[2] == "control"]
             data = [line for line in lines if line[2] == "data"]
             control_count = min(count - count // 2, len(control))
