@@ -196,20 +196,22 @@ The following are checked in every cycle:
   PC, end offset, taken flag, history bits, and each slot's valid flag,
   offset, kind and direction.
 - Each s3 record's observed state equals the model's: the folded
-  histories of all six tables, the return-stack top read in s1 when the
-  stack is not empty and the block has it enabled, and which slots took
-  the loop prediction. The folds
-  of the first block after a redirect check the history restore.
+  histories of the six TAGE tables and of the five ITP tables, the path
+  history, the return-stack top read in s1 when the stack is not empty
+  and the block has it enabled, and which slots took the loop
+  prediction. The folds and the path history of the first block after a
+  redirect check the history restore.
 - In the s1 cycle of the first block after a start or a redirect, the
   return-stack count and top on ``trace`` equal the model's correct-path
   stack. In every other cycle that takes no redirect they equal the
   model's stack after the updates of the cycle.
 - Every count of ``trace.events`` equals the expected count in every
   cycle. ``block``, ``loop_override`` (the slots that took the loop
-  prediction) and ``ras_underflow`` (a final prediction that popped an
-  empty stack in s2) come in the s3 cycle of every block written.
-  ``btb_alloc``, ``tage_alloc``, ``tage_alloc_fail`` (one per slot) and
-  ``tage_useful_reset`` come in the u2 cycle of the commit that raised
+  prediction), ``ras_underflow`` (a final prediction that popped an
+  empty stack in s2) and ``itp_provided`` come in the s3 cycle of every
+  block written. ``btb_alloc``, ``tage_alloc``, ``tage_alloc_fail`` (one
+  per slot), ``tage_useful_reset``, ``itp_alloc``, ``itp_alloc_fail`` and
+  ``itp_useful_reset`` come in the u2 cycle of the commit that raised
   them, and ``loop_alloc`` (one per slot) in its u3 cycle. These come from
   the model. The bench takes the others from the ports: ``redirect[k]`` in
   every cycle that takes a redirect, ``commit`` in every cycle that takes a
@@ -280,9 +282,13 @@ optional label and one instruction or directive.
        instruction
    * - ``j``, ``c.j``, ``call``
      - Jump and call to a label
-   * - ``jr``, ``c.jr``, ``callr``, ``c.callr``
-     - Indirect jump or call to a list of labels, chosen in turn, at random
-       or by ``period=0,1,...``
+   * - ``jr``, ``c.jr``, ``callr``, ``c.callr``, ``c.jalr``
+     - Indirect jump (``jr``, ``c.jr``) or indirect call (kind 7) to a
+       list of labels, chosen in turn, at random or by ``period=0,1,...``
+   * - ``jal RD LABEL``, ``jalr RD RS [LABELS]``
+     - Jumps whose kind follows the link registers (``ra``, ``x1``, ``t0``,
+       ``x5``) as ``cfi_kind_e`` gives it. A ``jalr`` names labels unless it
+       is a return or a pop-then-push.
    * - ``ret``, ``c.ret``, ``poppush``, ``c.poppush``
      - Return and pop-then-push, which take the true return stack
 
@@ -358,6 +364,29 @@ branches labelled ``A`` and ``B``.
        every TAGE index, with copies of each taken bit as in
        ``useful_reset``, so that victim commits fail to allocate for both
        slots
+   * - ``itp_dispatch``
+     - An interpreter's dispatch jump over four handlers that hold jumps,
+       an indirect call and a return but no conditional branch, with an
+       opcode sequence whose next opcode follows from the three before it
+   * - ``itp_switch``
+     - A jump table through ``jalr``, calls through ``jalr`` with either
+       link register, and ``jal`` with and without a link
+   * - ``itp_calls``
+     - Indirect calls of every form, nested and on the wrong path of a
+       random branch, whose returns take the return stack
+   * - ``itp_fptr``
+     - A function pointer that calls one of eight functions at random
+   * - ``itp_both_alloc``
+     - A fixed-count loop with a random branch in its body and a random
+       indirect jump behind the loop branch, so that the exit block's
+       commit allocates in TAGE and in the ITP
+   * - ``itp_same_row``
+     - Random indirect jumps inside one chunk, whose blocks read and write
+       few ITP rows
+   * - ``itp_useful_reset``
+     - Eight dispatchers in a ring, each jumping to one of two handlers at
+       random, so that ITP allocations keep failing until the useful-bit
+       reset
 
 Random programs are written from a seed. They mix straight code, skips,
 if-else, nested loops, correlated triples, leaf calls, recursion up to 40
@@ -391,19 +420,22 @@ Tests
        cycle after the sweep), and a redirect of the entry committed in
        the same cycle
    * - ``queue_full``
-     - ``tight_loop``, random program 22 and ``recursion``
+     - ``tight_loop``, random program 22, ``recursion`` and ``itp_switch``
      - Commits held until the queue is full, then redirects of the
-       youngest entry, including the redirect that waits for a commit
+       youngest entry, including the redirect that waits for a commit, and
+       redirects of indirect targets with the queue full
    * - ``back_to_back``
-     - Random program 23
-     - Replays of older entries in the cycle after a redirect
+     - Random program 23 and ``itp_fptr``
+     - Replays of older entries in the cycle after a redirect, among them
+       redirects of indirect targets
    * - ``reset_traffic``
      - Random program 24
      - Three resets in mid-traffic at a random point in the cycle, each
        followed by the start in the first cycle after the sweep
    * - ``targets``
-     - ``tight_loop`` and random program 26
-     - No backpressure, short commit delays, and the target figures
+     - ``tight_loop``, random program 26 and ``itp_dispatch``
+     - No backpressure, short commit delays, and the target figures with
+       the ITP enabled
    * - ``register_port``
      - ``tight_loop``
      - A read, a write and a read-back of ``ID``, ``CTRL``, ``ERR`` and an
@@ -413,15 +445,24 @@ Tests
      - Each part turned off four times at random points under traffic, once
        for a few cycles, with the windows of the parts overlapping at random
    * - ``table_flush``
-     - Random programs 34 and 35 and ``nested_loops``
+     - Random programs 34 and 35, ``nested_loops`` and ``itp_dispatch``
      - A flush with commits flowing through the sweep, flushes with the
        queue full whose commits are held past the sweep and whose
        redirects are held into it, and a second flush written during a
-       sweep
+       sweep. On ``itp_dispatch`` indirect blocks are in flight and live
+       at the start of the sweep.
 
 A test fails on the first check that fails, on a failed assertion of a
 bound checker, when a cover point that it needs was not hit, when no block
 was committed, or when no commit comes for 4,000 cycles.
+
+Three cases write ``CTRL`` with ``ITP_EN`` cleared during the sweep after
+reset: ``directed`` and ``counters_model`` on ``alloc_fail``, and
+``useful_reset``. Their rounds rely on the indirect jump that picks the
+next victim taking the BTB's last target, so that it mispredicts. With the
+ITP on, the ITP learns that jump, the allocations of ``alloc_fail`` no
+longer fail, and the useful-counter reset of ``useful_reset`` comes with
+no redirect near it.
 
 Memory reads, slot counts and the useful-counter reset
 ------------------------------------------------------
@@ -435,9 +476,9 @@ The wrapper brings in ``dv/tb/dbp_tb_ram_reads.sv``, which is bound into
 every ``dbp_ram_1r1w``. When the simulator is given
 ``+ram_read_log=FILE``, each memory lists itself in the file, with its
 depth and width, and appends a line for every read with the time of the
-clock edge that takes it. The tests find the BTB ways, the bimodal base
-and the TAGE tables by the unit instance in each memory's path, and give
-each read to the cycle that the edge closes.
+clock edge that takes it. The tests find the BTB ways, the bimodal base,
+the TAGE tables and the ITP tables by the unit instance in each memory's
+path, and give each read to the cycle that the edge closes.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +499,11 @@ each read to the cycle that the edge closes.
      - ``CTRL.TAGE_EN`` is cleared over the register port for a stretch
        that holds a full queue. The TAGE memories are read in no cycle
        with TAGE off, and otherwise as in ``read_gating``.
+   * - ``itp_off_reads``
+     - ``itp_switch``, 12,000 cycles
+     - ``CTRL.ITP_EN`` is cleared for a stretch that holds a full queue and
+       for one cycle. The ITP memories are read in no cycle with the ITP
+       off, and otherwise as in ``read_gating``.
    * - ``slot_events``
      - ``two_slot_alloc`` and ``loop_two_alloc``
      - Commits whose ``tage_alloc`` or ``loop_alloc`` count is 2, which
@@ -523,6 +569,66 @@ counts every meeting as a cover point.
        twice during the initialization sweep, in the last cycle of a flush
        sweep, in the first cycle after one, and in the first ready cycle
        after a reset, where the flush meets the start.
+   * - ``itp_rows``
+     - ``itp_same_row``, 12,000 cycles
+     - Short commit delays and early redirects, so that commits write one
+       ITP row in consecutive cycles (one of them over an entry that the
+       commit before allocated) and corrected blocks read ITP rows in the
+       cycle of their write or the cycle after.
+
+Indirect target predictor
+-------------------------
+
+These tests run from ``dv/tests/test_top_itp.py`` on the build of
+``test_top.py``::
+
+    python3 -m pytest -n 4 dv/tests/test_top_itp.py
+
+Beside the usual checks, the harness checks the allocation decision of
+every commit that trains the ITP on the design's events: exactly one of
+``itp_alloc`` and ``itp_alloc_fail`` in its u2 cycle when its predicted
+target was wrong and its provider was not T5, and neither otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - What it checks
+   * - ``dispatch_path``
+     - ``itp_dispatch``, 16,000 cycles
+     - In the second half of the run at most 10% of the dispatch targets
+       are mispredicted, over at least 300 dispatches. A predictor blind to
+       the path can be right at best as often as the commonest opcode, 5
+       in 12.
+   * - ``indirect_kinds``
+     - ``itp_switch``, 12,000 cycles
+     - Redirects and slots of kinds 3 and 7, targets that the ITP gives
+       for both, and ``REDIRECTS[3]``, ``REDIRECTS[7]``, ``COMMITS`` and
+       the ITP counters read over APB against the bench
+   * - ``weak_provider``
+     - ``itp_fptr``, 12,000 cycles
+     - Commits whose provider has confidence 0 and an alternate with
+       another target, where the alternate's target was right and where
+       it was wrong
+   * - ``longest_miss``
+     - ``itp_fptr``, 12,000 cycles
+     - At least 200 commits whose target T5 mispredicted, none with an
+       allocation event, and the ITP counters
+   * - ``own_lfsr``
+     - ``itp_both_alloc``, 24,000 cycles
+     - ITP allocations with TAGE off for the middle third, commits that
+       allocate in both predictors, allocations in the second candidate,
+       and TAGE allocations after TAGE is on again
+   * - ``itp_enable``
+     - ``itp_switch`` and ``itp_calls``, 16,000 cycles each
+     - ``CTRL.ITP_EN`` cleared under traffic for long stretches and for a
+       few cycles, with blocks of both settings in flight across a redirect
+   * - ``useful_reset``
+     - ``itp_useful_reset``, at most 90,000 cycles
+     - Runs to the first ITP useful-bit reset and 1,500 cycles past it,
+       which must come with 8 or more entries live and a redirect within
+       16 cycles, then reads the ITP counters
 
 Cases from long runs
 --------------------
@@ -575,7 +681,9 @@ Run them with::
 
 The same file also compares the offsets, fields, reset values and counter
 numbers of ``include/dbp_regs.h`` with the register map of the tests,
-without a simulator.
+evaluates ``DBP_CNT_REDIRECTS`` for every kind with the C compiler (kind 7
+must give counter 19), and checks that the reference model numbers its
+counters as the map does, all without a simulator.
 
 .. list-table::
    :header-rows: 1
@@ -614,12 +722,12 @@ without a simulator.
        the cycle of a ``FREEZE`` change or ``CLEAR`` counted or lost as
        specified
    * - ``counters_model``
-     - Random program 34 and ``alloc_fail``, with dropped redirects and
-       commits and a dropped commit in the first ready cycle, then the
-       backend held until nothing moves
-     - All 19 counters, both halves, against the reference model's counts,
-       with the loop, return-stack or failed-allocation counters required
-       to count
+     - Random program 34, ``alloc_fail`` and ``itp_switch``, with dropped
+       redirects and commits and a dropped commit in the first ready
+       cycle, then the backend held until nothing moves
+     - All 24 counters, both halves, against the reference model's counts,
+       with the loop, return-stack, failed-allocation or ITP counters
+       (``REDIRECTS[7]`` among them) required to count
    * - ``flush_status``
      - Three table flushes under traffic, each with a second flush written
        during its sweep
@@ -691,7 +799,8 @@ Targets
      - Largest figure 2 or less
 
 ``targets`` prints the figures. Gaps that include a cycle without room or a
-redirect are left out.
+redirect are left out. The gaps after overrides by an ITP target are also
+listed apart, and the run on ``itp_dispatch`` must measure some.
 
 Accuracy
 --------
@@ -706,12 +815,36 @@ conditional mispredictions over all workloads. ``make accuracy-loop``
 reports the same front end with and without the loop predictor on the
 nested-loop workloads, with no target.
 
+``make accuracy`` also runs the TAGE path a second time with the model's
+ITP, which gives the target of each block's indirect slot from the folded
+global history and the path history before the block and trains at
+commit. The path history is restored and shifted on every redirect as
+the global history is, with the ITP on or off. The script reports the
+target mispredictions per 1,000 indirect jumps and calls (``CfiIjump``
+and ``CfiIcall``) with the ITP off, where the slot takes its BTB target,
+and on. These figures have no target. A misprediction in an indirect
+slot is counted apart from an indirect jump or call that no slot holds.
+The front end has no return stack, so returns take their BTB target in
+both runs. The TAGE figure against gshare is taken with the ITP off, as
+the ITP changes no direction. It changes only the timing of redirects,
+which on these traces leaves the count of conditional mispredictions
+unchanged.
+
+``python3 dv/accuracy/run.py --useful`` runs the TAGE path with the ITP
+and prints, every 20,000 commits (``--sample-every``), the share of
+nonzero useful counters in each TAGE table and of set useful bits in
+each ITP table, then the allocations per table and the useful resets of
+both predictors. It sets no target.
+
 In ``make test``, ``test_top_accuracy`` runs the nested-loop stream through
 the top-level testbench and reports its conditional mispredictions per
 1,000 committed instructions. It fails when nothing commits or the loop
-predictor never overrides. It also runs the committed ``tree`` trace (see
-below), so that compiled code is checked against the model without the
-cross compiler.
+predictor never overrides. It also runs the committed ``tree`` and
+``dispatch`` traces (see below), so that compiled code is checked against
+the model without the cross compiler. The ``dispatch`` run reports the
+target mispredictions per 1,000 indirect jumps and calls, and fails
+unless the ITP provides a target and is right where the BTB target was
+wrong.
 
 Short traces on the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -746,7 +879,18 @@ is compared with gshare as in ``make accuracy``. The testbench writes
 back before the start redirect, and fails if a slot takes the loop
 prediction while the enable is clear. The nested-loop workloads
 (``loops``, ``matrix`` and ``acc_nested_loops``) also run with
-``LOOP_EN`` = 1 for the loop predictor's effect. The script takes these
+``LOOP_EN`` = 1 for the loop predictor's effect.
+
+The traces that hold indirect jumps or calls (``dispatch``, ``fptr``,
+``interp``, ``switch`` and ``vcall``) also run with ``ITP_EN`` = 0 and
+``LOOP_EN`` = 0. These runs go through ``dv/accuracy/ctrl_runs.py``, which
+writes any ``CTRL`` value in the same way, with the seed of the other
+runs, and fails if a block takes the ITP target while the enable is
+clear. An indirect misprediction is a redirect of kind ``CfiIjump`` or
+``CfiIcall``, BTB misses included, and it counts once its instruction has
+committed. The figures are per 1,000 committed indirect jumps and calls.
+The model's TAGE path with and without the ITP runs beside them, each at
+the training delays of its own design run. The script takes these
 options:
 
 .. list-table::
@@ -765,14 +909,15 @@ options:
      - Design runs in parallel, two by default
 
 Like ``make accuracy``, the target needs ``gcc-riscv64-unknown-elf`` and
-``qemu-user``, so it is not part of CI. It takes about six minutes with
-two runs in parallel, and each run takes 20 to 85 seconds. The
+``qemu-user``, so it is not part of CI. Its 22 design runs take about
+nine minutes with two runs in parallel, and each run takes 18 to 103
+seconds. The
 requirement's target is judged by ``make accuracy`` on long traces, so
 ``make accuracy-rtl`` sets no target. It fails only when a design run
 fails a check.
 
-The figures below come from ``make accuracy-rtl`` over 500,044 committed
-instructions and 116,815 conditional branches, in conditional direction
+The figures below come from ``make accuracy-rtl`` over 700,090 committed
+instructions and 128,659 conditional branches, in conditional direction
 mispredictions per 1,000 conditional branches.
 
 .. list-table:: TAGE path on the RTL against gshare, ``LOOP_EN`` = 0
@@ -784,20 +929,20 @@ mispredictions per 1,000 conditional branches.
      - Reduction
      - Model TAGE path, same harness
    * - RISC-V programs
-     - 108.66
-     - 177.19
-     - 38.7%
-     - 106.49
+     - 99.44
+     - 167.11
+     - 40.5%
+     - 97.30
    * - Synthetic streams
      - 93.47
      - 172.97
      - 46.0%
      - 93.22
    * - All workloads
-     - 100.52
-     - 174.93
-     - 42.5%
-     - 99.37
+     - 96.53
+     - 169.96
+     - 43.2%
+     - 95.31
 
 .. list-table:: Loop predictor on the RTL, nested-loop workloads
    :header-rows: 1
@@ -822,6 +967,58 @@ mispredictions per 1,000 conditional branches.
      - 8.95
      - 13.81
      - −35.2%
+
+The ITP figures are target mispredictions per 1,000 committed indirect
+jumps and calls, with ``LOOP_EN`` = 0 in both runs.
+
+.. list-table:: ITP on the RTL, ``ITP_EN`` = 1 against 0
+   :header-rows: 1
+
+   * - Workload
+     - Indirect jumps and calls
+     - ``ITP_EN`` = 1
+     - ``ITP_EN`` = 0
+     - Reduction
+     - Model with and without the ITP, same harness
+   * - ``dispatch``
+     - 2,448
+     - 596.41
+     - 995.92
+     - 40.1%
+     - 585.78 and 957.52
+   * - ``fptr``
+     - 1,763
+     - 869.54
+     - 884.29
+     - 1.7%
+     - 876.91 and 881.45
+   * - ``interp``
+     - 2,686
+     - 486.60
+     - 922.93
+     - 47.3%
+     - 490.69 and 914.00
+   * - ``switch``
+     - 835
+     - 461.08
+     - 882.63
+     - 47.8%
+     - 457.49 and 834.73
+   * - ``vcall``
+     - 2,593
+     - 69.80
+     - 834.49
+     - 91.6%
+     - 76.36 and 849.54
+   * - All five
+     - 10,325
+     - 471.28
+     - 908.18
+     - 48.1%
+     - 472.45 and 896.16
+
+``fptr`` calls one of eight functions picked by a pseudo-random number,
+so about 875 of every 1,000 calls miss with any predictor.
 
 Short traces start from cold tables, so the rates are far above those of
 ``make accuracy``. The reduction against gshare is also larger than on long
@@ -961,22 +1158,23 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
      - A micro-BTB guess is seen in a request, and an override follows a
        learned guess or the fall-through
    * - ``ubtb_off_block``, ``tage_off_block``, ``loop_off_block``,
-       ``ras_off_block``
+       ``ras_off_block``, ``itp_off_block``
      - A block written with that part off
    * - ``ubtb_on_again``, ``tage_on_again``, ``loop_on_again``,
-       ``ras_on_again``
+       ``ras_on_again``, ``itp_on_again``
      - A block with the part on whose predecessor in s0 had it off
    * - ``ubtb_off_override``, ``ubtb_off_hit_masked``
      - A block with the micro-BTB off that was overridden, and one whose
        final block the micro-BTB had learned
    * - ``tage_provider_masked``, ``loop_override_masked``,
-       ``ras_top_masked``
+       ``ras_top_masked``, ``itp_target_masked``
      - A block with the part off that a tagged provider, a confident loop
-       entry or the stack top would have predicted
+       entry, the stack top or an ITP target would have predicted
    * - ``tage_off_commit_trains_base``, ``loop_off_commit``,
-       ``ras_off_commit``
+       ``ras_off_commit``, ``itp_off_commit``
      - A commit with the part off of an entry with a confirmed conditional
-       slot, or with a taken call, return or pop-then-push
+       slot, with a taken call, return or pop-then-push, or with a taken
+       indirect jump or call in its indirect slot
    * - ``redirect_across_enable_change``
      - A redirect that squashes blocks whose enables differ from those of
        its entry
@@ -1000,9 +1198,13 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``last_entry_redirect_meets_commit``
      - A redirect of the block in the 64th live entry, taken with a commit
    * - ``consecutive_commits_bim_row``, ``consecutive_commits_bim_counter``,
-       ``consecutive_commits_btb_row``, ``consecutive_commits_tage_row``
+       ``consecutive_commits_btb_row``, ``consecutive_commits_tage_row``,
+       ``consecutive_commits_itp_row``
      - Commits in consecutive cycles that write one bimodal row, one
-       bimodal counter, one BTB set or one TAGE row
+       bimodal counter, one BTB set, one TAGE row or one ITP row
+   * - ``consecutive_commits_itp_alloc_row``
+     - A commit that writes the ITP entry which the commit of the cycle
+       before allocated
    * - ``ras_restore_meets_commit``, ``loop_alloc_meets_restore``
      - A commit whose u2 comes in the cycle of a restore, where the
        restored stack reaches the committing entry's slot, or where the
@@ -1021,6 +1223,58 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
      - A flush written during the initialization sweep, in the last cycle
        of a flush sweep, in the first cycle after one, and in the first
        ready cycle after reset, the cycle of the start
+   * - ``itp_provided_ijump``, ``itp_provided_icall``
+     - A block that ends with its indirect slot of that kind, taken to a
+       target from a tagged ITP table
+   * - ``itp_provider_t1``, ``itp_provider_t2``, ``itp_provider_t3``,
+       ``itp_provider_t4``, ``itp_provider_t5``
+     - Such a block whose target came from a provider of that table, with a
+       confidence above 0
+   * - ``itp_alt_t1``, ``itp_alt_t2``, ``itp_alt_t3``, ``itp_alt_t4``
+     - Such a block whose target came from an alternate of that table,
+       behind a provider of confidence 0
+   * - ``itp_btb_fallback``, ``itp_weak_provider_btb``
+     - A block that ends with its indirect slot, with the ITP on, taken to
+       the BTB target because no table hit, or because the provider had a
+       confidence of 0 and no alternate
+   * - ``itp_beats_btb``
+     - A committed indirect slot whose ITP target was right where the BTB
+       target was wrong
+   * - ``itp_target_replaced``
+     - A commit whose provider had the wrong target and a confidence of 0,
+       so that the target is replaced
+   * - ``itp_weak_provider_alt_right``, ``itp_weak_provider_alt_wrong``
+     - A commit whose provider had a confidence of 0 and a wrong target,
+       and whose alternate gave another target, right or wrong
+   * - ``itp_longest_miss``
+     - A commit whose target T5 mispredicted
+   * - ``itp_alloc``, ``itp_alloc_fail``, ``itp_useful_reset``,
+       ``itp_model_alloc_second``
+     - Commits with each ITP allocation outcome, and an allocation in the
+       second shortest candidate
+   * - ``itp_alloc_tage_off``, ``tage_and_itp_alloc``
+     - An ITP allocation of a block with TAGE off, and a commit that
+       allocates in both predictors
+   * - ``itp_useful_reset_near_redirect``,
+       ``itp_useful_reset_blocks_in_flight``
+     - An ITP useful-bit reset within 16 cycles of a redirect, and one with
+       8 or more entries live
+   * - ``itp_read_meets_write``, ``redirect_meets_commit_itp_row``
+     - A block reads an ITP row in the cycle that a commit writes it, and
+       the first block after a redirect reads one in that cycle or the
+       cycle after
+   * - ``itp_override``
+     - The bubbles after an override by an ITP target are measured
+   * - ``ras_return_after_icall``
+     - A return that took the stack top pushed by an indirect call
+   * - ``redirect_queue_full_indirect``, ``redirect_back_to_back_indirect``
+     - A redirect of an indirect target with 63 or 64 entries live, and
+       redirects in consecutive cycles, one of an indirect target
+   * - ``flush_indirect_in_flight``, ``flush_indirect_live``,
+       ``flush_commit_untrained_indirect``
+     - A sweep starts with a block past s0 or a live entry that holds an
+       indirect slot, and a commit of a taken indirect jump or call that
+       does not train
 
 Coverage
 --------
@@ -1062,7 +1316,7 @@ therefore never counted and shows up as a hole. A function whose only
 The target fails when either block figure is below 90%, when a cover
 point of the table above was not hit by any top-level run, when a test
 failed or was skipped, when a file in ``rtl/`` has no point, or when an
-exclusion no longer holds. ``redirect_kind_*`` stands for all seven
+exclusion no longer holds. ``redirect_kind_*`` stands for all eight
 kinds and ``slot_kind_*`` for every kind but ``CfiNone``. Exclusions are
 kept in ``dv/coverage/exclusions.csv``, one point a row, with the text
 that its line must still hold and the reason that no test can reach it.

@@ -84,6 +84,8 @@ module dbp_tb
     output logic                              trace_err_commit_valid_o,
     output logic          [  FtqIdxWidth-1:0] trace_err_commit_idx_o,
     output folds_t                            trace_s3_folds_o,
+    output itp_folds_t                        trace_s3_itp_folds_o,
+    output path_t                             trace_s3_path_o,
     output logic                              trace_s3_ras_valid_o,
     output logic          [      PcWidth-1:0] trace_s3_ras_top_o,
     output logic          [     NumSlots-1:0] trace_s3_loop_used_o,
@@ -259,6 +261,8 @@ module dbp_tb
   assign trace_err_commit_valid_o   = trace.err.commit.valid;
   assign trace_err_commit_idx_o     = trace.err.commit.idx;
   assign trace_s3_folds_o           = trace.s3_obs.folds;
+  assign trace_s3_itp_folds_o       = trace.s3_obs.itp_folds;
+  assign trace_s3_path_o            = trace.s3_obs.path;
   assign trace_s3_ras_valid_o       = trace.s3_obs.ras_valid;
   assign trace_s3_ras_top_o         = trace.s3_obs.ras_top;
   assign trace_s3_loop_used_o       = trace.s3_obs.loop_used;

@@ -51,6 +51,15 @@ for path in (TOP_DIR, ROOT / "dv"):
 
 RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+305"]
 
+# CTRL of cases whose rounds rely on an indirect jump that takes the BTB's last
+# target, written during the sweep after reset: the ITP off, the rest as after reset
+ITP_OFF = "0x0f"
+CASE_CTRL = {
+    "directed-alloc_fail-212": ITP_OFF,
+    "counters_model-alloc_fail-708": ITP_OFF,
+    "useful_reset-useful_reset-905": ITP_OFF,
+}
+
 # Test, program, cycles, seed, plusargs and cover points the run must hit
 CASES = [
     ("stream", "random:11", 25000, 101, [], []),
@@ -88,14 +97,26 @@ CASES = [
         [],
         ["loop_override", "loop_beats_tage", "loop_wrong_path_undone", "loop_restore_applies_outcome"],
     ),
+    (
+        "directed",
+        "itp_calls",
+        10000,
+        217,
+        [],
+        ["ras_return_after_icall", "redirect_kind_icall", "ras_wrong_path_push", "ras_checked_nonempty"],
+    ),
+    ("directed", "itp_dispatch", 8000, 218, [], ["itp_provided_ijump", "itp_provider_t5"]),
     ("illegal", "random:21", 15000, 301, [], []),
     ("queue_full", "tight_loop", 10000, 302, [], ["redirect_waits_for_commit"]),
     ("queue_full", "random:22", 15000, 306, [], []),
     ("queue_full", "recursion", 12000, 307, [], ["redirect_queue_full_deep_stack"]),
+    ("queue_full", "itp_switch", 12000, 308, [], ["redirect_queue_full_indirect"]),
     ("back_to_back", "random:23", 15000, 303, [], []),
+    ("back_to_back", "itp_fptr", 12000, 309, [], ["redirect_back_to_back_indirect"]),
     ("reset_traffic", "random:24", 16000, 304, [], []),
     ("targets", "tight_loop", 4000, 401, [], []),
     ("targets", "random:26", 10000, 402, [], []),
+    ("targets", "itp_dispatch", 6000, 403, [], ["itp_override"]),
     ("register_port", "tight_loop", 0, 501, [], []),
     ("enables", "random:31", 16000, 601, [], []),
     ("enables", "random:32", 16000, 602, [], []),
@@ -105,6 +126,14 @@ CASES = [
     ("table_flush", "random:34", 9000, 701, [], []),
     ("table_flush", "random:35", 9000, 702, [], []),
     ("table_flush", "nested_loops", 9000, 703, [], []),
+    (
+        "table_flush",
+        "itp_dispatch",
+        9000,
+        704,
+        [],
+        ["flush_indirect_in_flight", "flush_indirect_live", "flush_commit_untrained_indirect"],
+    ),
 ]
 
 
@@ -184,6 +213,7 @@ def test_top(top_build, case):
             "TOP_CYCLES": str(cycles),
             "TOP_SEED": str(seed),
             "TOP_REQUIRE": ",".join(cover),
+            "TOP_START_CTRL": CASE_CTRL.get(case_id(case), ""),
         },
         timescale=("1ns", "1ps"),
     )

@@ -15,9 +15,10 @@ CASES = [
     ("acc_nested_loops", 24000, 601),
 ]
 
-# Committed short traces, seed
+# Committed short traces, seed, cover points the run must hit
 TRACE_CASES = [
-    ("tree", 611),
+    ("tree", 611, []),
+    ("dispatch", 612, ["itp_provided_ijump", "itp_beats_btb"]),
 ]
 
 # Traces and LOOP_EN settings chosen by make accuracy-rtl, as NAME:LOOP with LOOP 0, 1 or empty for
@@ -32,7 +33,7 @@ def rtl_case_id(case):
     return f"{name}-loop{loop or 'reset'}"
 
 
-def run_trace(runner, name, trace, seed, loop, figures_file):
+def run_trace(runner, name, trace, seed, loop, figures_file, cover=()):
     run_dir = BUILD_DIR / "runs" / name
     figures_file.unlink(missing_ok=True)
     runner.test(
@@ -48,6 +49,7 @@ def run_trace(runner, name, trace, seed, loop, figures_file):
             "TOP_SEED": str(seed),
             "TOP_LOOP_EN": loop,
             "TOP_FIGURES": str(figures_file),
+            "TOP_REQUIRE": ",".join(cover),
         },
         timescale=("1ns", "1ps"),
     )
@@ -58,7 +60,8 @@ def run_trace(runner, name, trace, seed, loop, figures_file):
         f"{figures['trace']}: {figures['committed_instructions']} instructions and {figures['cond_branches']} "
         f"conditional branches committed, {figures['direction_per_kilobranch']:.2f} direction mispredictions "
         f"per 1000 conditional branches ({figures['conditional_per_kilobranch']:.2f} with BTB misses), "
-        f"training delay {figures['mean_training_delay']:.1f} blocks"
+        f"{figures['indirect_per_kilobranch']:.2f} target mispredictions per 1000 of the "
+        f"{figures['indirect_branches']} indirect jumps and calls, training delay {figures['mean_training_delay']:.1f} blocks"
     )
     return figures
 
@@ -98,11 +101,12 @@ def test_top_accuracy(top_build, case):  # noqa: F811
 
 @pytest.mark.parametrize("case", TRACE_CASES, ids=[f"trace-{case[0]}-{case[1]}" for case in TRACE_CASES])
 def test_top_trace(top_build, case):  # noqa: F811
-    name, seed = case
+    name, seed, cover = case
     trace = TRACE_DIR / f"{name}.trace.gz"
     if not trace.exists():
         pytest.fail(f"committed trace {trace} is missing")
-    run_trace(top_build, f"trace-{name}-{seed}", trace, seed, "", BUILD_DIR / "runs" / f"trace-{name}-{seed}.json")
+    figures_file = BUILD_DIR / "runs" / f"trace-{name}-{seed}.json"
+    run_trace(top_build, f"trace-{name}-{seed}", trace, seed, "", figures_file, cover)
 
 
 # Defined only for make accuracy-rtl, so that make test reports no empty case list as skipped

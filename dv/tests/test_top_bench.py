@@ -83,6 +83,48 @@ def test_calls_returns_and_pop_push():
     assert pcs == [BASE, co, co + 1, BASE + 2, BASE + 4, co + 2, co + 4, BASE + 6, BASE + 7]
 
 
+@pytest.mark.parametrize(
+    "line, kind",
+    [
+        ("jal ra main", CfiKind.CALL),
+        ("jal t0 main", CfiKind.CALL),
+        ("jal x0 main", CfiKind.JUMP),
+        ("jal a0 main", CfiKind.JUMP),
+        ("jalr zero a5 main", CfiKind.IJUMP),
+        ("jalr ra a5 main", CfiKind.ICALL),
+        ("jalr x5 t1 main", CfiKind.ICALL),
+        ("jalr ra x1 main", CfiKind.ICALL),
+        ("jalr zero ra", CfiKind.RET),
+        ("jalr x0 t0", CfiKind.RET),
+        ("jalr ra t0", CfiKind.POP_PUSH),
+        ("jalr t0 x1", CfiKind.POP_PUSH),
+        ("callr main", CfiKind.ICALL),
+        ("c.callr main", CfiKind.ICALL),
+        ("c.jalr main", CfiKind.ICALL),
+        ("call main", CfiKind.CALL),
+        ("jr main", CfiKind.IJUMP),
+    ],
+)
+def test_jump_kinds_follow_the_link_hints(line, kind):
+    program = parse(f"main: {line}\n j main\n")
+    assert program.insts[BASE].kind == kind
+
+
+def test_bad_jump_operands_are_refused():
+    for line in ("jal q7 main", "jalr ra main", "jalr zero ra main", "jalr ra a5"):
+        with pytest.raises(ProgramError):
+            parse(f"main: {line}\n j main\n")
+
+
+def test_indirect_calls_push_the_return_address():
+    program = parse("main: jalr ra a5 f,g cycle\n c.jalr g\n j main\n.org 0x80000100\nf: ret\ng: c.ret\n")
+    path = TruePath(program, 1)
+    pcs = [path[i].pc for i in range(6)]
+    f = BASE + 0x80
+    assert pcs == [BASE, f, BASE + 2, f + 2, BASE + 3, BASE]
+    assert [path[i].kind for i in (0, 2)] == [CfiKind.ICALL, CfiKind.ICALL]
+
+
 def test_repeat_first_and_next():
     program = parse("main:\n.rept 2\n c.br .next first\n c.alu\n.endr\n j main\n")
     assert [program.insts[BASE + step].kind for step in range(5)] == [
@@ -98,6 +140,13 @@ def test_repeat_first_and_next():
     assert outcomes == [True, True, False, False, False, False]
     with pytest.raises(ProgramError):
         parse(".rept 2\n alu\n")
+
+
+@pytest.mark.parametrize("name", sorted(path.stem for path in (HERE / "cases").glob("*.s")))
+def test_directed_programs_run(name):
+    path = TruePath(Program.load(name), 1)
+    for position in range(5000):
+        path[position]
 
 
 @pytest.mark.parametrize("seed", range(5))

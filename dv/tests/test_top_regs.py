@@ -1,10 +1,12 @@
 # Register and reset tests of the top level
 
 import re
+import shutil
+import subprocess
 
 import pytest
 
-from test_top import BUILD_DIR, ROOT, TOPLEVEL, top_build  # noqa: F401
+from test_top import BUILD_DIR, CASE_CTRL, ROOT, TOPLEVEL, top_build  # noqa: F401
 
 # The import of test_top puts the cocotb modules on the path
 import top_regs  # noqa: E402
@@ -20,6 +22,7 @@ CASES = [
     ("top_regs", "counter_control", "random:33", 12000, 705, []),
     ("top_regs", "counters_model", "random:34", 15000, 706, ["LOOP_OVERRIDES", "RAS_UNDERFLOWS"]),
     ("top_regs", "counters_model", "alloc_fail", 15000, 708, ["TAGE_ALLOC_FAILS"]),
+    ("top_regs", "counters_model", "itp_switch", 15000, 709, ["REDIRECTS7", "ITP_PROVIDED", "ITP_ALLOCS"]),
     ("top_regs", "flush_status", "random:35", 6000, 707, []),
     ("top_reset", "reset_first_access", "random:36", 12000, 801, []),
     ("top_reset", "reset_in_sweep", "random:37", 4000, 802, []),
@@ -47,6 +50,7 @@ def test_top_regs(top_build, case):  # noqa: F811
             "TOP_CYCLES": str(cycles),
             "TOP_SEED": str(seed),
             "TOP_COUNTED": ",".join(counted),
+            "TOP_START_CTRL": CASE_CTRL.get(case_id(case), ""),
         },
         timescale=("1ns", "1ps"),
     )
@@ -79,7 +83,7 @@ def test_register_header():
         "DBP_ERR_COMMIT_IDX_SHIFT": top_regs.ERR_COMMIT_SHIFT,
         "DBP_CNT_COUNT": len(top_regs.COUNTER_NAMES),
     }
-    for part, shift in (("UBTB", 0), ("TAGE", 1), ("LOOP", 2), ("RAS", 3)):
+    for part, shift in (("UBTB", 0), ("TAGE", 1), ("LOOP", 2), ("RAS", 3), ("ITP", 4)):
         expected[f"DBP_CTRL_{part}_EN_SHIFT"] = shift
     for name, n in top_regs.COUNTERS.items():
         if not name.startswith("REDIRECTS"):
@@ -87,3 +91,35 @@ def test_register_header():
     wrong = {name: (defines.get(name), value) for name, value in expected.items() if defines.get(name) != value}
     print(f"{len(expected)} header values compared")
     assert not wrong, f"header (seen, specified): {wrong}"
+
+
+def test_register_header_redirect_counters(tmp_path):
+    """DBP_CNT_REDIRECTS gives counter 19 for kind 7 and n = k + 2 below, as the compiler evaluates it."""
+    compiler = shutil.which("cc") or shutil.which("gcc")
+    assert compiler, "no C compiler to evaluate the header's macros"
+    source = tmp_path / "redirects.c"
+    source.write_text(
+        '#include <stdio.h>\n#include "dbp_regs.h"\n'
+        "int main(void) {\n"
+        "  for (unsigned kind = DBP_KIND_NONE; kind <= DBP_KIND_ICALL; kind++)\n"
+        '    printf("%u %u %#x\\n", kind, DBP_CNT_REDIRECTS(kind), DBP_CNT_LO(DBP_CNT_REDIRECTS(kind)));\n'
+        '  printf("last %#x\\n", DBP_CNT_HI(DBP_CNT_COUNT - 1));\n'
+        "  return 0;\n}\n"
+    )
+    binary = tmp_path / "redirects"
+    subprocess.run([compiler, "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent), "-o", str(binary), str(source)], check=True)
+    lines = subprocess.run([str(binary)], capture_output=True, text=True, check=True).stdout.splitlines()
+    print("\n".join(lines))
+    seen = {int(kind): int(n) for kind, n, _ in (line.split() for line in lines[:-1])}
+    assert seen == {kind: top_regs.COUNTERS[f"REDIRECTS{kind}"] for kind in range(8)}
+    assert seen[7] == 19 and 9 not in seen.values()
+    assert lines[-1] == f"last {top_regs.LAST_ADDRESS:#x}"
+
+
+def test_register_map_of_model():
+    """The reference model counts the counters in the order of the register map."""
+    from model.control import COUNTER_NAMES
+
+    assert tuple(COUNTER_NAMES) == top_regs.COUNTER_NAMES
+    assert max(top_regs.MAPPED) == top_regs.LAST_ADDRESS
+    assert top_regs.CTRL_ENABLES == 0x1F

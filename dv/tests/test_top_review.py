@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_top import BUILD_DIR, TOPLEVEL, top_build  # noqa: F401
+from test_top import BUILD_DIR, CASE_CTRL, TOPLEVEL, top_build  # noqa: F401
 
 READ_LOG = "ram_reads.log"
 
@@ -10,6 +10,7 @@ READ_LOG = "ram_reads.log"
 CASES = [
     ("read_gating", "random:41", 12000, 901, []),
     ("tage_off_reads", "random:42", 12000, 902, []),
+    ("itp_off_reads", "itp_switch", 12000, 907, []),
     ("slot_events", "two_slot_alloc", 10000, 903, ["tage_alloc_both_slots"]),
     ("slot_events", "loop_two_alloc", 20000, 904, ["loop_alloc_both_slots"]),
     ("slot_events", "alloc_fail_two_slots", 30000, 906, ["tage_alloc_fail_both_slots"]),
@@ -43,6 +44,7 @@ def test_top_review(top_build, case):  # noqa: F811
             "TOP_SEED": str(seed),
             "TOP_REQUIRE": ",".join(cover),
             "TOP_READ_LOG": str(read_log),
+            "TOP_START_CTRL": CASE_CTRL.get(case_id(case), ""),
         },
         timescale=("1ns", "1ps"),
     )

@@ -10,6 +10,7 @@ import cocotb
 
 from model import CfiKind
 from model.control import CTRL_ADDR, CTRL_LOOP_EN, CTRL_RESET
+from model.itp import INDIRECT_KINDS
 from top_backend import BenchError, Knobs
 from top_bench import Bench, CheckFailure
 from top_cases import Harness, load_program, required, settings
@@ -37,6 +38,7 @@ ACCURACY_KNOBS = Knobs(
 CYCLES_PER_INSTRUCTION = 4
 
 COND = int(CfiKind.COND)
+INDIRECT = tuple(int(kind) for kind in INDIRECT_KINDS)
 
 
 class TracePath:
@@ -83,6 +85,11 @@ class TracePath:
         kinds = self.stream.kind
         return sum(1 for position in range(min(count, len(kinds))) if kinds[position] == COND)
 
+    def indirects(self, count):
+        """Indirect jumps and calls among the first count instructions."""
+        kinds = self.stream.kind
+        return sum(1 for position in range(min(count, len(kinds))) if kinds[position] in INDIRECT)
+
 
 class AccuracyBench(Bench):
     """The top-level bench, with every legal redirect classified against its entry's final prediction."""
@@ -92,7 +99,7 @@ class AccuracyBench(Bench):
         if stream is not None:
             self.path = TracePath(stream)
             self.backend.path = self.path
-        self.misses = {"direction": [], "btb": []}
+        self.misses = {"direction": [], "btb": [], "indirect": []}
         self.other_kinds = Counter()
         self.occupancy_sum = 0
         self.occupancy_cycles = 0
@@ -134,6 +141,8 @@ class AccuracyBench(Bench):
             return
         if redirect.kind != CfiKind.COND:
             self.other_kinds[CfiKind(redirect.kind).name.lower()] += 1
+            if redirect.kind in INDIRECT_KINDS:
+                self.misses["indirect"].append(plan.position)
             return
         self.ahead_at_redirect.append(ahead)
         for slot in range(2):
@@ -183,6 +192,12 @@ class AccuracyBench(Bench):
             figures["cond_branches"] = branches
             figures["direction_per_kilobranch"] = 1000.0 * direction / branches if branches else 0.0
             figures["conditional_per_kilobranch"] = 1000.0 * conditional / branches if branches else 0.0
+            indirects = self.path.indirects(instructions)
+            indirect = sum(1 for position in self.misses["indirect"] if position < instructions)
+            figures["indirect_branches"] = indirects
+            figures["indirect_target_misses"] = indirect
+            figures["indirect_per_kilobranch"] = 1000.0 * indirect / indirects if indirects else 0.0
+            figures["itp_provided"] = cover["itp_provided_ijump"] + cover["itp_provided_icall"]
         return figures
 
 
@@ -267,7 +282,7 @@ async def short_trace(dut):
             )
         await harness.run(1)
     await harness.drain()
-    harness.finish()
+    harness.finish(required())
 
     # Check that a disabled loop predictor never provided a direction
     figures = bench.figures()

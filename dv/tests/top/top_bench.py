@@ -29,6 +29,7 @@ from model import (
     next_chunk_pc,
 )
 from model.control import COUNTER_MASK, ERROR_COUNTERS, EVENT_COUNTERS
+from model.itp import INDIRECT_KINDS, indirect_slot
 
 from top_apb import ApbAgent
 from top_backend import Backend, BenchError, Fetch, Knobs, make_rng
@@ -80,7 +81,7 @@ class Bench:
         self.redirect_latency = []
         self.exception_latency = []
         self.sweep_latency = []
-        self.gaps = {"taken_hit": [], "fall_through": [], "override": []}
+        self.gaps = {"taken_hit": [], "fall_through": [], "override": [], "itp_override": []}
         self.start_with_commit = False
         self.phase = RESET
         self.release_cycle = None
@@ -105,6 +106,7 @@ class Bench:
         self.await_commit = None
         self.last_no_room = -1
         self.last_redirect = -1
+        self.last_redirect_indirect = False
         self.s0_by_seq = {}
         self.micro_btb = {}
         self.planned_redirect = None
@@ -225,6 +227,10 @@ class Bench:
             self.cover["flush_queue_full"] += 1
         if self.pipeline:
             self.cover["flush_blocks_in_flight"] += 1
+        if any(block.lookup is not None and indirect_slot(block.lookup.meta.slots) is not None for block in self.pipeline):
+            self.cover["flush_indirect_in_flight"] += 1
+        if any(indirect_slot(entry.meta.slots) is not None for entry in self.scoreboard.model.queue):
+            self.cover["flush_indirect_live"] += 1
         self.log.info(
             "cycle %d: table flush sweep starts with %d entries live", cycle, self.bpu_seq - self.commit_seq
         )
@@ -506,6 +512,7 @@ class Bench:
         self.await_request = (cycle, 0, self.redirect_latency, redirect.target)
         self.expected_request_by = cycle + 2
         self.last_redirect = cycle
+        self.last_redirect_indirect = False
         self.cover["start"] += 1
         self.log.info("cycle %d: start at %#x", cycle, redirect.target << 1)
 
@@ -537,8 +544,11 @@ class Bench:
             self.fail(cycle, "bench and model disagree on whether the redirect voids its entry")
         corrected = seq if effect.voids else seq + 1
         occupancy = start_bpu - self.commit_seq
+        indirect = redirect.kind in INDIRECT_KINDS
         if occupancy >= FTQ_DEPTH - 1:
             self.cover["redirect_queue_full"] += 1
+            if indirect:
+                self.cover["redirect_queue_full_indirect"] += 1
             if self.scoreboard.ras_state()[0] >= DEEP_STACK:
                 self.cover["redirect_queue_full_deep_stack"] += 1
         caught_up = self.fetch_seq >= corrected
@@ -554,7 +564,10 @@ class Bench:
         self.first_after_redirect = True
         if self.last_redirect == cycle - 1:
             self.cover["redirect_back_to_back"] += 1
+            if indirect or self.last_redirect_indirect:
+                self.cover["redirect_back_to_back_indirect"] += 1
         self.last_redirect = cycle
+        self.last_redirect_indirect = indirect
         self.await_request = None
         self.await_commit = None
         if corrected - self.commit_seq >= FTQ_DEPTH:
@@ -752,6 +765,9 @@ class Bench:
         bubbles = follower - block.s0_cycle - 1
         if block.override:
             self.gaps["override"].append(bubbles)
+            if block.lookup.itp_provided:
+                self.gaps["itp_override"].append(bubbles)
+                self.cover["itp_override"] += 1
         elif final.pred.taken:
             self.gaps["taken_hit"].append(bubbles)
         else:
@@ -868,7 +884,7 @@ class Bench:
         return Redirect(
             idx=self.rng.randrange(FTQ_DEPTH),
             offset=self.rng.randrange(16),
-            kind=CfiKind(self.rng.randrange(7)),
+            kind=CfiKind(self.rng.randrange(len(CfiKind))),
             taken=bool(self.rng.getrandbits(1)),
             rvc=bool(self.rng.getrandbits(1)),
             target=self.backend.start_pc(),
@@ -880,7 +896,7 @@ class Bench:
         return Redirect(
             idx=idx,
             offset=self.rng.randrange(16),
-            kind=CfiKind(self.rng.randrange(7)),
+            kind=CfiKind(self.rng.randrange(len(CfiKind))),
             taken=bool(self.rng.getrandbits(1)),
             rvc=bool(self.rng.getrandbits(1)),
             target=self.rng.getrandbits(38),

@@ -53,6 +53,7 @@ class Harness:
         self.last_commit_count = 0
         self.last_commit_cycle = 0
         self.last_progress = 0
+        self.ctrl_write = None
 
     async def power_on(self, reset_cycles=4):
         self.ports.idle()
@@ -66,6 +67,12 @@ class Harness:
         self.bench.reset_asserted(0)
         await self.run(reset_cycles)
         await self.release()
+
+        # A case can set CTRL during the sweep, so that every block after the start takes it
+        ctrl = os.environ.get("TOP_START_CTRL")
+        if ctrl:
+            self.ctrl_write = self.apb.write(CTRL_ADDR, int(ctrl, 0))
+            self.log.info("CTRL set to %s during the sweep", ctrl)
 
     async def cycle_start(self):
         await RisingEdge(self.dut.clk_i)
@@ -161,6 +168,9 @@ class Harness:
 
     def finish(self, cover=()):
         bench = self.bench
+        write = self.ctrl_write
+        if write is not None and (not write.done or write.slverr or write.access_cycle >= bench.ready_cycle):
+            raise CheckFailure(f"{write} did not complete without error before the start")
         for line in bench.report():
             self.log.info("%s", line)
         counts = bench.coverage()
@@ -316,6 +326,7 @@ async def targets(dut):
     log = dut._log
     taken_hits = bench.gaps["taken_hit"]
     overrides = bench.gaps["override"]
+    itp_overrides = bench.gaps["itp_override"]
     latency = bench.redirect_latency
     log.info(
         "throughput: s0 fired in %d of %d cycles with room (%d blocks in %d cycles)",
@@ -329,17 +340,21 @@ async def targets(dut):
         failures.append(f"micro-BTB taken hits {len(taken_hits)}, max bubbles {max(taken_hits, default=None)} (target 0)")
     if overrides and max(overrides) > 2:
         failures.append(f"override bubbles max {max(overrides)} (target 2)")
+    if itp_overrides and max(itp_overrides) > 2:
+        failures.append(f"bubbles after an override by an ITP target max {max(itp_overrides)} (target 2)")
     if not latency or max(latency) > 2:
         failures.append(f"redirect to first request max {max(latency, default=None)} cycles (target 2)")
     if config["program"].startswith("random") and not overrides:
         failures.append("no override measured")
     log.info(
-        "figures: micro-BTB taken hit bubbles max %s over %d, override bubbles max %s over %d, "
-        "redirect latency max %s over %d",
+        "figures: micro-BTB taken hit bubbles max %s over %d, override bubbles max %s over %d "
+        "(ITP targets max %s over %d), redirect latency max %s over %d",
         max(taken_hits, default="-"),
         len(taken_hits),
         max(overrides, default="-"),
         len(overrides),
+        max(itp_overrides, default="-"),
+        len(itp_overrides),
         max(latency, default="-"),
         len(latency),
     )
@@ -398,6 +413,7 @@ ENABLE_COVER_RANDOM = (
     "tage_off_commit_trains_base",
     "loop_off_commit",
     "ras_off_commit",
+    "itp_off_commit",
 )
 
 

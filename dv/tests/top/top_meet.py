@@ -5,6 +5,7 @@ import random
 import cocotb
 
 from model import CMD_ADDR, CMD_FLUSH, FTQ_DEPTH, SWEEP_ROWS, CfiKind, bim_row, btb_set
+from model.itp import ItpWrite
 from model.ras import Position
 from top_backend import FIXED, GOOD, Knobs
 from top_bench import CheckFailure
@@ -36,6 +37,7 @@ class MeetHarness(Harness):
         self.pair_rate = 0.0
         self.follow_rate = 0.0
         self.restore_cycle = None
+        self.last_result = None
         self._wrap_sample()
         self._wrap_commit()
         self._wrap_model()
@@ -64,18 +66,28 @@ class MeetHarness(Harness):
                     rows[row] = write
             self.commits.append((cycle, train, rows))
 
+            # ITP rows that the commit allocated, which are never its provider's
+            provider = self.last_result.meta.itp.provider if self.last_result and self.last_result.meta.itp else 0
+            allocated = {
+                row
+                for row, write in rows.items()
+                if isinstance(write, ItpWrite) and write.table + 1 != provider
+            }
+
             # Two commits of one row in consecutive cycles, and of one counter in it
             last = self.last_commit
             if last is not None and last[0] == cycle - 1:
                 for row in rows.keys() & last[1].keys():
-                    table = "tage" if row[0].startswith("tage") else row[0]
+                    table = row[0].rstrip("0123456789")
                     cover[f"consecutive_commits_{table}_row"] += 1
                     if table == "bim" and any(
                         now is not None and before is not None
                         for now, before in zip(rows[row].counters, last[1][row].counters)
                     ):
                         cover["consecutive_commits_bim_counter"] += 1
-            self.last_commit = (cycle, rows)
+                    if row in last[2]:
+                        cover["consecutive_commits_itp_alloc_row"] += 1
+            self.last_commit = (cycle, rows, allocated)
 
         scoreboard.commit = noted
 
@@ -95,6 +107,7 @@ class MeetHarness(Harness):
             if meets and self._stack_names(model.ras, commit.idx):
                 cover["ras_restore_meets_commit"] += 1
             result = commit_entry(commit, train)
+            self.last_result = result
             if meets and result.events["loop_alloc"]:
                 cover["loop_alloc_meets_restore"] += 1
             return result
@@ -295,6 +308,25 @@ async def meetings(dut):
     await harness.run(config["cycles"])
     await harness.drain()
     harness.finish(required(*MEET_COVER))
+
+
+@cocotb.test()
+async def itp_rows(dut):
+    """Commits of one ITP row in consecutive cycles, and blocks after a redirect that read a row a commit writes."""
+    knobs = Knobs(replay_rate=0.01, back_to_back_rate=0.2, redirect_tight_rate=0.6, commit_delay=(0, 3))
+    bench, config = make_bench(dut, knobs)
+    harness = MeetHarness(dut, bench)
+    await harness.power_on()
+    await harness.run(config["cycles"])
+    await harness.drain()
+    harness.finish(
+        required(
+            "consecutive_commits_itp_row",
+            "consecutive_commits_itp_alloc_row",
+            "itp_read_meets_write",
+            "redirect_meets_commit_itp_row",
+        )
+    )
 
 
 @cocotb.test()

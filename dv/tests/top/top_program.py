@@ -9,7 +9,7 @@ from model import CHUNK_HALFWORDS, PC_MASK, CfiKind, offset_of
 
 CASES_DIR = Path(__file__).resolve().parents[1] / "cases"
 
-# Mnemonic: (bytes, kind, operand form)
+# Mnemonic: (bytes, kind, operand form), where jal and jalr take their kind from their registers
 MNEMONICS = {
     "alu": (4, CfiKind.NONE, "count"),
     "c.alu": (2, CfiKind.NONE, "count"),
@@ -20,17 +20,53 @@ MNEMONICS = {
     "jr": (4, CfiKind.IJUMP, "targets"),
     "c.jr": (2, CfiKind.IJUMP, "targets"),
     "call": (4, CfiKind.CALL, "target"),
-    "callr": (4, CfiKind.CALL, "targets"),
-    "c.callr": (2, CfiKind.CALL, "targets"),
+    "callr": (4, CfiKind.ICALL, "targets"),
+    "c.callr": (2, CfiKind.ICALL, "targets"),
+    "c.jalr": (2, CfiKind.ICALL, "targets"),
+    "jal": (4, None, "link"),
+    "jalr": (4, None, "registers"),
     "ret": (4, CfiKind.RET, "none"),
     "c.ret": (2, CfiKind.RET, "none"),
     "poppush": (4, CfiKind.POP_PUSH, "none"),
     "c.poppush": (2, CfiKind.POP_PUSH, "none"),
 }
 
+LINK_REGISTERS = frozenset(("ra", "t0"))
+ABI_REGISTERS = frozenset(
+    ["zero", "ra", "sp", "gp", "tp", "fp"]
+    + [f"t{n}" for n in range(7)]
+    + [f"s{n}" for n in range(12)]
+    + [f"a{n}" for n in range(8)]
+)
+
 
 class ProgramError(Exception):
     pass
+
+
+def register(name):
+    """A register by its ABI name where it has one, checked."""
+    if name not in ABI_REGISTERS and not re.fullmatch(r"x([0-9]|[12][0-9]|3[01])", name):
+        raise ProgramError(f"unknown register {name}")
+    return {"x1": "ra", "x5": "t0"}.get(name, name)
+
+
+def jal_kind(rd):
+    return CfiKind.CALL if register(rd) in LINK_REGISTERS else CfiKind.JUMP
+
+
+def jalr_kind(rd, rs):
+    """Kind of a jalr from the return-address hints of its registers."""
+    rd = register(rd)
+    rs = register(rs)
+    links = rd in LINK_REGISTERS
+    if links and rs in LINK_REGISTERS and rd != rs:
+        return CfiKind.POP_PUSH
+    if links:
+        return CfiKind.ICALL
+    if rs in LINK_REGISTERS:
+        return CfiKind.RET
+    return CfiKind.IJUMP
 
 
 @dataclass
@@ -126,6 +162,22 @@ class Program:
             count = 1
             target_names = []
             behaviour = ""
+            if form == "link":
+                if len(args) != 2:
+                    raise ProgramError(f"{name}:{number}: jal needs a register and a target")
+                kind = jal_kind(args[0])
+                form = "target"
+                args = args[1:]
+            elif form == "registers":
+                if len(args) < 2:
+                    raise ProgramError(f"{name}:{number}: jalr needs two registers")
+                kind = jalr_kind(args[0], args[1])
+                args = args[2:]
+                form = "targets" if kind in (CfiKind.IJUMP, CfiKind.ICALL) else "none"
+                if form == "none" and args:
+                    raise ProgramError(f"{name}:{number}: a return takes no targets")
+                if form == "targets" and not args:
+                    raise ProgramError(f"{name}:{number}: jalr needs its targets")
             if form == "count":
                 count = int(args[0]) if args else 1
             elif form == "branch":
@@ -311,11 +363,11 @@ class Executor:
         if inst.kind == CfiKind.COND:
             taken = self.state[inst.pc].next()
             target = inst.targets[0]
-        elif inst.kind in (CfiKind.JUMP, CfiKind.IJUMP, CfiKind.CALL):
+        elif inst.kind in (CfiKind.JUMP, CfiKind.IJUMP, CfiKind.CALL, CfiKind.ICALL):
             taken = True
             selector = self.state.get(inst.pc)
             target = inst.targets[selector.next() if selector else 0]
-            if inst.kind == CfiKind.CALL:
+            if inst.kind in (CfiKind.CALL, CfiKind.ICALL):
                 self.stack.append(fall)
         elif inst.kind in (CfiKind.RET, CfiKind.POP_PUSH):
             if not self.stack:

@@ -8,7 +8,6 @@ from dataclasses import dataclass
 import cocotb
 
 from model import FTQ_DEPTH, FTQ_IDX_MASK, CfiKind, Commit, ErrKind, Redirect, TakenCfi
-from model.control import COUNTER_NAMES
 
 from top_apb import ApbAgent, ApbTransfer
 from top_backend import Knobs
@@ -26,7 +25,7 @@ COUNTER_BASE = 0x040
 ADDRESS_SPACE = 0x1000
 
 ID_VALUE = 0x44420100
-CTRL_ENABLES = 0x00F
+CTRL_ENABLES = 0x01F
 CTRL_FREEZE = 0x100
 CTRL_MASK = CTRL_ENABLES | CTRL_FREEZE
 CMD_FLUSH = 0x1
@@ -44,16 +43,44 @@ WORD_MASK = 0xFFFF_FFFF
 COUNTER_MASK = (1 << 64) - 1
 SWEEP_CYCLES = 512
 
+# Counters by number, kind 7 after the release 1.0 counters
+COUNTER_NAMES = (
+    ("BLOCKS", "OVERRIDES")
+    + tuple(f"REDIRECTS{kind}" for kind in range(7))
+    + (
+        "COMMITS",
+        "BTB_ALLOCS",
+        "TAGE_ALLOCS",
+        "TAGE_ALLOC_FAILS",
+        "USEFUL_RESETS",
+        "LOOP_OVERRIDES",
+        "LOOP_ALLOCS",
+        "RAS_UNDERFLOWS",
+        "REDIRECT_ERRORS",
+        "COMMIT_ERRORS",
+        "REDIRECTS7",
+        "ITP_PROVIDED",
+        "ITP_ALLOCS",
+        "ITP_ALLOC_FAILS",
+        "ITP_USEFUL_RESETS",
+    )
+)
+LAST_ADDRESS = 0x0FC
+
 COUNTERS = {name: n for n, name in enumerate(COUNTER_NAMES)}
 BLOCKS = COUNTERS["BLOCKS"]
-REDIRECTS = COUNTERS["REDIRECTS0"]
 COMMITS = COUNTERS["COMMITS"]
 REDIRECT_ERRORS = COUNTERS["REDIRECT_ERRORS"]
 COMMIT_ERRORS = COUNTERS["COMMIT_ERRORS"]
 
+
+def redirect_counter(kind):
+    return COUNTERS[f"REDIRECTS{int(kind)}"]
+
+
 # Counters whose every event the testbench sees at the ports, cycle by cycle
 PORT_COUNTED = frozenset(
-    [BLOCKS, COMMITS, REDIRECT_ERRORS, COMMIT_ERRORS] + [REDIRECTS + kind for kind in range(len(CfiKind))]
+    [BLOCKS, COMMITS, REDIRECT_ERRORS, COMMIT_ERRORS] + [redirect_counter(kind) for kind in CfiKind]
 )
 
 # Error bit and index position of each error event
@@ -305,10 +332,10 @@ class RegisterHarness(Harness):
         if sample.s3_valid:
             events[BLOCKS] += 1
         if bench.started and not started:
-            events[REDIRECTS + int(drive.redirect.kind)] += 1
+            events[redirect_counter(drive.redirect.kind)] += 1
             self.start_cycle = cycle
         elif bench.stats["redirects"] > redirects:
-            events[REDIRECTS + int(drive.redirect.kind)] += 1
+            events[redirect_counter(drive.redirect.kind)] += 1
         if bench.stats["commits"] > commits:
             events[COMMITS] += 1
         for kind, _ in sample.errors:
@@ -645,7 +672,7 @@ async def register_access(dut):
         harness.apb.read(addr)
     await harness.complete(*harness.pending())
 
-    dut._log.info("CTRL keeps its five fields, and its reserved bits read zero")
+    dut._log.info("CTRL keeps its six fields, and its reserved bits read zero")
     patterns = [WORD_MASK, 0, 0x5A5A_5A5A, 0xA5A5_A5A5, CTRL_FREEZE, CTRL_ENABLES]
     patterns += [rng.getrandbits(32) for _ in range(8)] + [1 << bit for bit in range(32)]
     for data in patterns:

@@ -9,14 +9,15 @@ import cocotb
 from cocotb.utils import get_sim_time
 
 from model import COUNTER_NAMES, CTRL_ADDR, CTRL_RESET, FTQ_DEPTH
-from model.control import CTRL_TAGE_EN
+from model.control import CTRL_ITP_EN, CTRL_TAGE_EN
 from top_backend import Knobs
 from top_bench import RUN, CheckFailure
 from top_cases import Harness, make_bench, required
 
-# Prediction memories by the unit instance that holds them
-PREDICTION_UNITS = ("btb", "bim", "tage")
-UNIT_PATTERN = re.compile(r"\.u_(btb|bim|tage)\b")
+# Prediction memories by the unit instance that holds them, and the units that an enable gates
+PREDICTION_UNITS = ("btb", "bim", "tage", "itp")
+UNIT_PATTERN = re.compile(r"\.u_(btb|bim|tage|itp)\b")
+GATED_UNITS = ("tage", "itp")
 
 # Cycles of each stretch with the fetch unit not ready
 FULL_STRETCH = 1500
@@ -119,14 +120,15 @@ def load_reads(harness):
     return memories, reads
 
 
-def check_reads(harness, tage_off=frozenset()):
-    """Reads in exactly the cycles with room, TAGE reads only where TAGE is on.
+def check_reads(harness, off=None):
+    """Reads in exactly the cycles with room, TAGE and ITP reads only where their enable is on.
 
     After the start, s0 always holds a block, so every cycle with room reads.
     The read of the last cycle is taken at an edge after the run, so that
     cycle is left out of the check for missing reads.
     """
     log = harness.log
+    off = {unit: frozenset((off or {}).get(unit, ())) for unit in GATED_UNITS}
     memories, reads = load_reads(harness)
     units = Counter(memories.values())
     missing_units = [unit for unit in PREDICTION_UNITS if not units[unit]]
@@ -138,20 +140,23 @@ def check_reads(harness, tage_off=frozenset()):
     started = set(range(min(harness.room, default=0), harness.cycle + 1))
     no_room = started - harness.room
     log.info(
-        "%d cycles with room, %d blocks fired, %d cycles without room after the start, %d with TAGE off",
+        "%d cycles with room, %d blocks fired, %d cycles without room after the start, "
+        "%d with TAGE off, %d with the ITP off",
         len(harness.room),
         len(harness.fired),
         len(no_room),
-        len(tage_off),
+        len(off["tage"]),
+        len(off["itp"]),
     )
     failures = []
     for name in sorted(memories):
         unit = memories[name]
         cycles = reads[name]
         stray = sorted(cycles - harness.room)
-        expected = harness.room - tage_off if unit == "tage" else harness.room
+        disabled_cycles = off.get(unit, frozenset())
+        expected = harness.room - disabled_cycles
         skipped = sorted(cycle for cycle in expected - cycles if cycle < harness.cycle)
-        disabled = sorted(cycles & tage_off) if unit == "tage" else []
+        disabled = sorted(cycles & disabled_cycles)
         log.info(
             "%s: %d reads, %d outside cycles with room, %d in cycles without room after the start",
             name,
@@ -164,7 +169,7 @@ def check_reads(harness, tage_off=frozenset()):
         if skipped:
             failures.append(f"{name} not read in {len(skipped)} cycles with room, first {skipped[0]}")
         if disabled:
-            failures.append(f"{name} read in {len(disabled)} s0 cycles with TAGE off, first {disabled[0]}")
+            failures.append(f"{name} read in {len(disabled)} s0 cycles with {unit} off, first {disabled[0]}")
     if failures:
         raise CheckFailure("memory reads: " + "; ".join(failures[:12]))
 
@@ -223,13 +228,42 @@ async def tage_off_reads(dut):
     tage_off = {cycle for cycle in harness.room if not bench.enables_at(cycle).tage}
     if not tage_off:
         raise CheckFailure("no cycle had TAGE off")
-    check_reads(harness, frozenset(tage_off))
+    check_reads(harness, {"tage": tage_off})
+
+
+@cocotb.test()
+async def itp_off_reads(dut):
+    """Blocks that enter s0 with the ITP off read no ITP memory, and the others read them all."""
+    bench, config = make_bench(dut)
+    harness = ReviewHarness(dut, bench)
+    await harness.power_on()
+    cycles = config["cycles"]
+
+    # Turn the ITP off twice, once for a stretch that holds a full queue and once for a few cycles
+    await harness.run(cycles // 4)
+    writes = [harness.apb.write(CTRL_ADDR, CTRL_RESET & ~CTRL_ITP_EN)]
+    await harness.run(cycles // 4)
+    await hold_fetch(harness, FULL_STRETCH // 2)
+    writes.append(harness.apb.write(CTRL_ADDR, CTRL_RESET))
+    await harness.run(cycles // 8)
+    writes.append(harness.apb.write(CTRL_ADDR, CTRL_RESET & ~CTRL_ITP_EN))
+    writes.append(harness.apb.write(CTRL_ADDR, CTRL_RESET))
+    await harness.run(cycles // 8)
+    await harness.drain()
+    harness.finish(required("itp_off_block", "itp_on_again"))
+    for transfer in writes:
+        if not transfer.done or transfer.slverr:
+            raise CheckFailure(f"{transfer} did not complete without error")
+    itp_off = {cycle for cycle in harness.room if not bench.enables_at(cycle).itp}
+    if not itp_off:
+        raise CheckFailure("no cycle had the ITP off")
+    check_reads(harness, {"itp": itp_off})
 
 
 # Event counts of both slots
 
 async def read_counters(harness, names):
-    """Each counter over APB, against the bench's count for the cycle of the read."""
+    """Each counter over APB, against the bench's count for the cycle of the read, with the values read."""
     agent = harness.apb
     pairs = []
     for name in names:
@@ -237,17 +271,20 @@ async def read_counters(harness, names):
         pairs.append((name, agent.read(COUNTER_BASE + 8 * number), agent.read(COUNTER_BASE + 8 * number + 4)))
     await harness.run_until(lambda: agent.idle, 20 * len(names), "counter reads")
     wrong = []
+    values = {}
     for name, low, high in pairs:
         if low.slverr or high.slverr:
             wrong.append(f"{name} read with an error")
             continue
         value = (high.rdata << 32) | low.rdata
+        values[name] = value
         expected = harness.bench.counter_value(name, low.setup_cycle)
         harness.log.info("counter %s: %d, model %d", name, value, expected)
         if value != expected:
             wrong.append(f"{name} {value}, model {expected}")
     if wrong:
         raise CheckFailure("counters over APB differ: " + "; ".join(wrong))
+    return values
 
 
 @cocotb.test()

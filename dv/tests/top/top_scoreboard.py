@@ -4,6 +4,7 @@ from collections import Counter, deque
 
 from model import FTQ_IDX_MASK, BimWrite, BtbWrite, CfiKind, ModelError, Predictor, bim_row, btb_set
 from model.history import TAGE_HIST_LENGTHS, Folds
+from model.itp import INDIRECT_KINDS, LONGEST, NO_TABLE, ItpWrite, indirect_slot, trains as itp_trains
 from model.ras import RAS_DEPTH, RasOp, return_address
 from model.tage import BASE, TageWrite
 
@@ -14,7 +15,16 @@ LONG_CALL_BLOCKS = 128
 DEEP_STACK = 8
 
 # Table events that a commit raises, by the update stage that pulses them
-COMMIT_EVENT_STAGES = {"btb_alloc": 2, "tage_alloc": 2, "tage_alloc_fail": 2, "tage_useful_reset": 2, "loop_alloc": 3}
+COMMIT_EVENT_STAGES = {
+    "btb_alloc": 2,
+    "tage_alloc": 2,
+    "tage_alloc_fail": 2,
+    "tage_useful_reset": 2,
+    "loop_alloc": 3,
+    "itp_alloc": 2,
+    "itp_alloc_fail": 2,
+    "itp_useful_reset": 2,
+}
 
 
 class Mismatch(AssertionError):
@@ -45,6 +55,7 @@ class Scoreboard:
         self.written = {}
         self.push_seq = {}
         self.final_seq = 0
+        self.push_kind = {}
         self.expected_events = {}
 
     def reset(self):
@@ -56,6 +67,7 @@ class Scoreboard:
         self.finals.clear()
         self.written.clear()
         self.push_seq.clear()
+        self.push_kind.clear()
         self.next_start = None
 
     def start(self, redirect):
@@ -143,7 +155,10 @@ class Scoreboard:
         loop_overrides = sum(int(bool(used)) for used in lookup.observed.loop_used)
         if loop_overrides:
             self._expect_event(cycle, "loop_override", loop_overrides)
+        if lookup.itp_provided:
+            self._expect_event(cycle, "itp_provided")
         self._count(expected, lookup, block)
+        self._count_itp(expected, lookup)
         self._count_enables(expected, lookup, block)
         return expected
 
@@ -206,9 +221,31 @@ class Scoreboard:
                     self.cover["ras_return_btb_target"] += 1
                 if kind == CfiKind.POP_PUSH and lookup.observed.ras_valid:
                     self.cover["ras_pop_push"] += 1
+                if lookup.observed.ras_valid and self.push_kind.get(lookup.observed.ras_top) == CfiKind.ICALL:
+                    self.cover["ras_return_after_icall"] += 1
             if lookup.ras_op in (RasOp.PUSH, RasOp.POP_PUSH):
                 address = return_address(final.start_pc, final.slot_offset[taken_slot], meta.slots[taken_slot].rvc)
                 self.push_seq[address] = self.final_seq
+                self.push_kind[address] = kind
+
+    def _count_itp(self, final, lookup):
+        """Where the target of a block that ends with its indirect slot came from."""
+        indirect = indirect_slot(lookup.meta.slots)
+        if indirect is None or not lookup.meta.enables.itp:
+            return
+        ends = final.pred.taken and final.pred.end_offset == final.slot_offset[indirect]
+        if not ends:
+            return
+        meta = lookup.itp.meta
+        kind = CfiKind(final.slot_kind[indirect]).name.lower()
+        if not lookup.itp.hit:
+            self.cover["itp_weak_provider_btb" if meta.provider != NO_TABLE else "itp_btb_fallback"] += 1
+            return
+        self.cover[f"itp_provided_{kind}"] += 1
+        if meta.provider_conf > 0:
+            self.cover[f"itp_provider_t{meta.provider}"] += 1
+        else:
+            self.cover[f"itp_alt_t{meta.alt}"] += 1
 
     @staticmethod
     def _rows(write):
@@ -218,6 +255,8 @@ class Scoreboard:
             return [("bim", write.row)]
         if isinstance(write, TageWrite):
             return [(f"tage{write.table + 1}", write.row)]
+        if isinstance(write, ItpWrite):
+            return [(f"itp{write.table + 1}", write.row)]
         return []
 
     def _count_meetings(self, read_cycle, lookup, first):
@@ -225,6 +264,7 @@ class Scoreboard:
         start_pc = lookup.final.start_pc
         rows = {("btb", btb_set(start_pc)), ("bim", bim_row(start_pc))}
         rows |= {(f"tage{table + 1}", row) for table, (row, _) in enumerate(lookup.tage_rows)}
+        rows |= {(f"itp{table + 1}", row) for table, (row, _) in enumerate(lookup.itp_rows)}
         for row in rows:
             if self.written.get(row) == read_cycle - 1:
                 self.cover["read_after_write_same_row"] += 1
@@ -232,6 +272,10 @@ class Scoreboard:
                     self.cover["redirect_meets_commit_row"] += 1
                 if row[0].startswith("tage"):
                     self.cover["tage_read_after_write"] += 1
+                if row[0].startswith("itp"):
+                    self.cover["itp_read_after_write"] += 1
+                    if first:
+                        self.cover["redirect_meets_commit_itp_row"] += 1
         for cycle, writes in self.pending:
             if cycle != read_cycle:
                 continue
@@ -242,6 +286,10 @@ class Scoreboard:
                     self.cover["redirect_meets_commit_row"] += 1
                 if any(row[0].startswith("tage") for row in touched & rows):
                     self.cover["tage_read_meets_write"] += 1
+                if any(row[0].startswith("itp") for row in touched & rows):
+                    self.cover["itp_read_meets_write"] += 1
+                    if first:
+                        self.cover["redirect_meets_commit_itp_row"] += 1
 
     def final(self, idx):
         return self.finals.get(idx)
@@ -285,6 +333,7 @@ class Scoreboard:
             if value:
                 self._expect_event(cycle + COMMIT_EVENT_STAGES[name] - 2, name, value)
         self._count_training(result)
+        self._count_itp_training(result, commit)
         self._count_skipped_training(result, commit)
         if result.events["tage_useful_reset"]:
             self.cover["tage_useful_reset"] += 1
@@ -294,6 +343,34 @@ class Scoreboard:
             self.cover["tage_alloc"] += 1
         if result.events["loop_alloc"]:
             self.cover["loop_alloc"] += 1
+        for name in ("itp_alloc", "itp_alloc_fail", "itp_useful_reset"):
+            if result.events[name]:
+                self.cover[name] += 1
+        if result.events["itp_alloc"] and result.events["tage_alloc"]:
+            self.cover["tage_and_itp_alloc"] += 1
+        if result.events["itp_alloc"] and not result.meta.enables.tage:
+            self.cover["itp_alloc_tage_off"] += 1
+
+    def _count_itp_training(self, result, commit):
+        """ITP training outcomes of a commit, from the meta read at prediction."""
+        meta = result.meta
+        cfi = commit.taken_cfi
+        if not result.trained or not itp_trains(meta.enables.itp, meta.slots, cfi):
+            return
+        itp = meta.itp
+        target = cfi.target
+        wrong = itp.predicted_target != target
+        if itp.provider != NO_TABLE and itp.provider_target != target and itp.provider_conf == 0:
+            self.cover["itp_target_replaced"] += 1
+        if itp.provider == LONGEST and wrong:
+            self.cover["itp_longest_miss"] += 1
+        if itp.provider != NO_TABLE and itp.provider_conf == 0 and itp.alt != NO_TABLE:
+            if itp.alt_target != itp.provider_target and target != itp.provider_target:
+                self.cover["itp_weak_provider_alt_wrong" if wrong else "itp_weak_provider_alt_right"] += 1
+        hit = itp.provider != NO_TABLE and (itp.provider_conf > 0 or itp.alt != NO_TABLE)
+        btb_target = meta.slots[indirect_slot(meta.slots)].target
+        if hit and not wrong and btb_target != target:
+            self.cover["itp_beats_btb"] += 1
 
     def _count_skipped_training(self, result, commit):
         """Commits whose training a disabled part or a table flush held back."""
@@ -301,13 +378,17 @@ class Scoreboard:
         trains = any(outcome is not None for outcome in result.outcomes)
         if not result.trained:
             self.cover["flush_commit_untrained"] += 1
+            if commit.taken_cfi.valid and commit.taken_cfi.kind in INDIRECT_KINDS:
+                self.cover["flush_commit_untrained_indirect"] += 1
             return
         if trains and not enables.tage:
             self.cover["tage_off_commit_trains_base"] += 1
         if trains and not enables.loop:
             self.cover["loop_off_commit"] += 1
+        if not enables.itp and itp_trains(True, result.meta.slots, commit.taken_cfi):
+            self.cover["itp_off_commit"] += 1
         cfi = commit.taken_cfi
-        if not enables.ras and cfi.valid and cfi.kind in (CfiKind.CALL, CfiKind.RET, CfiKind.POP_PUSH):
+        if not enables.ras and cfi.valid and cfi.kind in (CfiKind.CALL, CfiKind.ICALL, CfiKind.RET, CfiKind.POP_PUSH):
             self.cover["ras_off_commit"] += 1
 
     def _count_training(self, result):
@@ -380,6 +461,8 @@ class Scoreboard:
             counts[f"loop_model_{name}"] += value
         for name, value in self.model.ras.events.items():
             counts[f"ras_model_{name}"] += value
+        for name, value in self.model.itp.events.items():
+            counts[f"itp_model_{name}"] += value
         return counts
 
     def events(self):

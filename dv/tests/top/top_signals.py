@@ -139,6 +139,8 @@ class Ports:
             loop_used = int(dut.trace_s3_loop_used_o.value)
             sample.s3_obs = Observed(
                 folds=int(dut.trace_s3_folds_o.value),
+                itp_folds=int(dut.trace_s3_itp_folds_o.value),
+                path=int(dut.trace_s3_path_o.value),
                 ras_valid=bool(dut.trace_s3_ras_valid_o.value),
                 ras_top=int(dut.trace_s3_ras_top_o.value),
                 loop_used=(bool(loop_used & 1), bool(loop_used & 2)),

@@ -1,0 +1,43 @@
+# Top-level tests of the indirect target predictor
+
+import pytest
+
+from test_top import BUILD_DIR, TOPLEVEL, top_build  # noqa: F401
+
+# Test, program, cycles, seed, cover points the run must hit
+CASES = [
+    ("dispatch_path", "itp_dispatch", 16000, 1201, []),
+    ("indirect_kinds", "itp_switch", 12000, 1202, []),
+    ("weak_provider", "itp_fptr", 12000, 1203, []),
+    ("longest_miss", "itp_fptr", 12000, 1204, []),
+    ("own_lfsr", "itp_both_alloc", 24000, 1205, []),
+    ("itp_enable", "itp_switch", 16000, 1206, []),
+    ("itp_enable", "itp_calls", 16000, 1207, []),
+    ("useful_reset", "itp_useful_reset", 90000, 1208, []),
+]
+
+
+def case_id(case):
+    test, program, _, seed, _ = case
+    return f"{test}-{program.replace(':', '')}-{seed}"
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+def test_top_itp(top_build, case):  # noqa: F811
+    test, program, cycles, seed, cover = case
+    top_build.test(
+        test_module="top_itp",
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=test,
+        seed=seed,
+        build_dir=BUILD_DIR,
+        test_dir=BUILD_DIR / "runs" / case_id(case),
+        extra_env={
+            "TOP_PROGRAM": program,
+            "TOP_CYCLES": str(cycles),
+            "TOP_SEED": str(seed),
+            "TOP_REQUIRE": ",".join(cover),
+        },
+        timescale=("1ns", "1ps"),
+    )
