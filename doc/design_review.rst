@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before any RTL was written, by reviewers who had not
 taken part in it and worked concrete cases through it. A second review of
 the plan added cases S1 to S4. Row A1 records a later change of a training
-rule, found by the accuracy study. Each row gives the failing case, its
+rule, found by the accuracy study. The plan of the indirect target
+predictor (ITP) was reviewed the same way before its RTL was written, which
+gave rows I1 to I5. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none), and the test or
 run that covers it.
 
@@ -158,3 +160,56 @@ run that covers it.
      - ``make accuracy`` (27.3%); ``test_top_model``
        ``test_bimodal_skips_slots_with_a_tagged_provider``; the bimodal
        checker in every top-level test
+   * - I1
+     - An interpreter dispatches through one ``jr`` in a loop whose
+       handlers hold jumps and indirects but no varying conditional. Every
+       dispatch has the same start PC and direction history, so each ITP
+       table holds one target for all opcodes.
+     - high (no gain on the main workload)
+     - A 16-bit path history, shifted by two bits folded from the target
+       of every taken block, is hashed into every ITP index and tag. It is
+       checkpointed with the global history, redone at an override and
+       restored on a redirect.
+     - ``test_top_itp`` ``dispatch_path`` (4 of 1,492 dispatch targets
+       wrong in the second half, at least 58% without the path history);
+       ``test_hist`` ``path_directed``, ``path_redirect_kinds``; the path
+       check of every top-level test
+   * - I2
+     - A ``jr a5`` from a jump table is reported as a jump, whose form
+       overlapped the indirect jump, so the BTB stores a jump and the ITP
+       never predicts or trains it. A new kind 7 would also have landed on
+       the ``COMMITS`` counter address.
+     - medium
+     - Jump is a ``jal`` that does not link, call a ``jal`` that links and
+       indirect call (7) a ``jalr`` that links and is not a pop-then-push.
+       ``REDIRECTS[7]`` and the ITP counters follow the release 1.0
+       counters, whose addresses stay.
+     - ``test_top_itp`` ``indirect_kinds``; ``test_top_regs``
+       ``counters_model`` on ``itp_switch``,
+       ``test_register_header_redirect_counters``
+   * - I3
+     - The provider has confidence 0 and target A, the alternate gives B,
+       and the branch goes to C. The meta held A and a flag only, so
+       training could not tell that the final target was wrong.
+     - medium (wrong allocation, model mismatch)
+     - The training meta keeps the alternate's target, or the BTB target
+       when there is no alternate, beside the provider's.
+     - ``test_top_itp`` ``weak_provider``; ``make formal``
+       (``a_train_meta`` of the queue proof)
+   * - I4
+     - A function pointer takes one of eight targets at random. Once T5
+       provides, seven misses in eight count as failed allocations, and
+       this one branch clears every ITP useful bit every few hundred
+       executions.
+     - medium
+     - A miss provided by T5 neither allocates nor counts.
+     - ``test_top_itp`` ``longest_miss``; ``make formal``
+       (``a_alloc_not_longest`` of the ITP training proof)
+   * - I5
+     - With TAGE off and the ITP on, an ITP allocation would step TAGE's
+       LFSR, which the enable rule forbids, and a commit allocating in both
+       had no order of LFSR use.
+     - low to medium
+     - The ITP has its own LFSR, stepped once per allocation decision and
+       kept over a table flush.
+     - ``test_top_itp`` ``own_lfsr``; ``test_model_itp``

@@ -145,7 +145,7 @@ module dbp_regs_formal
   a_ctrl_by_transfer :
   assert property (@(posedge clk_i)
       first_q || !rst_n || !rst_n_q
-      || (ctrl_done_q ? (pred_en == wdata_q[3:0] && u_regs.freeze_q == wdata_q[8])
+      || (ctrl_done_q ? (pred_en == wdata_q[$bits(ctrl_en_t)-1:0] && u_regs.freeze_q == wdata_q[8])
           : (pred_en == pred_en_q && u_regs.freeze_q == freeze_q)));
 
   a_flush_cause :
