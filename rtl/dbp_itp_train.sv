@@ -49,10 +49,6 @@ module dbp_itp_train
     return (kind == CfiIjump) || (kind == CfiIcall);
   endfunction
 
-  function automatic lfsr_t lfsr_step(lfsr_t lfsr);
-    return {lfsr[ItpLfsrWidth-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-  endfunction
-
   function automatic table_mask_t lowest_set(table_mask_t mask);
     return mask & (~mask + table_mask_t'(1));
   endfunction
@@ -261,7 +257,7 @@ module dbp_itp_train
     if (!rst_ni) begin
       lfsr_q <= ItpLfsrSeed;
     end else if (step_u2) begin
-      lfsr_q <= lfsr_step(lfsr_q);
+      lfsr_q <= alloc_lfsr_step(lfsr_q);
     end
   end
 

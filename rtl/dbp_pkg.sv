@@ -71,6 +71,13 @@ package dbp_pkg;
 
   localparam int unsigned NumCfiKinds = 8;
 
+  // Allocation LFSRs of TAGE and the ITP, Fibonacci with taps 16, 14, 13 and 11
+  localparam int unsigned LfsrWidth = 16;
+
+  function automatic logic [LfsrWidth-1:0] alloc_lfsr_step(logic [LfsrWidth-1:0] lfsr);
+    return {lfsr[LfsrWidth-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+  endfunction
+
   // TAGE tagged tables
   localparam int unsigned TageTables = 6;
   localparam int unsigned TageRows = 512;
@@ -81,7 +88,7 @@ package dbp_pkg;
   localparam int unsigned TageProvWidth = 3;
   localparam int unsigned TageAltCtrWidth = 4;
   localparam int unsigned TageFailCtrWidth = 8;
-  localparam int unsigned TageLfsrWidth = 16;
+  localparam int unsigned TageLfsrWidth = LfsrWidth;
   localparam logic [TageLfsrWidth-1:0] TageLfsrSeed = 16'hACE1;
   localparam logic [TageCtrWidth-1:0] TageCtrInit = 3'b111;
   localparam logic [TageAltCtrWidth-1:0] TageAltCtrInit = 4'd8;
@@ -118,7 +125,7 @@ package dbp_pkg;
   localparam int unsigned ItpConfWidth = 2;
   localparam int unsigned ItpProvWidth = 3;
   localparam int unsigned ItpFailCtrWidth = 8;
-  localparam int unsigned ItpLfsrWidth = 16;
+  localparam int unsigned ItpLfsrWidth = LfsrWidth;
   localparam logic [ItpLfsrWidth-1:0] ItpLfsrSeed = 16'h9E37;
 
   typedef logic [ItpIdxWidth-1:0] itp_idx_t;

@@ -108,10 +108,6 @@ module dbp_tage_train
     return result;
   endfunction
 
-  function automatic lfsr_t lfsr_step(lfsr_t lfsr);
-    return {lfsr[TageLfsrWidth-2:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-  endfunction
-
   function automatic table_mask_t lowest_set(table_mask_t mask);
     return mask & (~mask + table_mask_t'(1));
   endfunction
@@ -300,7 +296,7 @@ module dbp_tage_train
   assign fire_u2 = valid_u2_q && !sweep_busy_i;
 
   // Slot 1 draws the LFSR bit after slot 0's step
-  assign lfsr_slot0_u2 = plan_u2_q.slot[0].alloc ? lfsr_step(lfsr_q) : lfsr_q;
+  assign lfsr_slot0_u2 = plan_u2_q.slot[0].alloc ? alloc_lfsr_step(lfsr_q) : lfsr_q;
   assign pick_second_slot1_u2 = lfsr_slot0_u2[0];
 
   // Decide slot 1 both ways so that slot 0's reset only selects
@@ -359,7 +355,7 @@ module dbp_tage_train
       plan_u2_q.slot[1].alt_use_up
   );
 
-  assign lfsr_u2 = plan_u2_q.slot[1].alloc ? lfsr_step(lfsr_slot0_u2) : lfsr_slot0_u2;
+  assign lfsr_u2 = plan_u2_q.slot[1].alloc ? alloc_lfsr_step(lfsr_slot0_u2) : lfsr_slot0_u2;
 
   // Gather the useful-counter writes per table and slot
   always_comb begin
