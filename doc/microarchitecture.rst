@@ -207,9 +207,21 @@ Four sources update the state, in priority order:
    * - No source
      - Unchanged, also in the redirect cycle itself
 
-Each checkpoint stores six outgoing bits per table for the shifts that
-happen before the restored head pointer is registered. They are read from
-the history at the s3 block's own head in the cycle of the write, so the
+In the redirect cycle the queue's index addresses the checkpoint memory.
+In the next cycle the restore combines the read data with the queue's
+registered copy of the redirect (offset, kind, direction, voided flag and
+target). The loop predictor takes the same copy, and neither unit
+registers the redirect itself.
+
+Each checkpoint stores six outgoing bits per table. The restore cycle
+shifts up to two bits of the redirected block and two of the corrected
+block, and loads the outgoing register with the two bits that the next
+block can shift a cycle later. A window reads its bits a cycle ahead from
+the registered head, and the restored head is not registered before the
+next block's cycle, which leaves all six bits to the checkpoint. The late
+history write does not add to the count, because every window starts at
+least four bits behind its head. The outgoing bits are read from the
+history at the s3 block's own head in the cycle of the write, so the
 snapshot that travels with a block carries none. The checkpoint entry
 drops the pad bits of the shorter tags:
 

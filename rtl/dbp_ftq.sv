@@ -49,8 +49,10 @@ module dbp_ftq
     output logic     ftq_upd_u3_valid_o,
     output ftq_idx_t ftq_upd_u3_idx_o,
 
-    // Accepted redirect for the speculative units
+    // Accepted redirect for the speculative units, and the same redirect a
+    // cycle later for the restores from their checkpoint reads
     output restore_t ftq_restore_o,
+    output restore_t ftq_restore_held_o,
 
     // Dropped redirects and commits
     output err_event_t ftq_err_o,
@@ -142,6 +144,10 @@ module dbp_ftq
   logic busy_s2_d;
   idx_t idx_s2_q;
   block_end_t block_end_s2;
+
+  // Accepted redirect held for the restore
+  logic restore_valid_q;
+  restore_t restore_q;
 
   // Entry rewrite by a redirect
   logic rewrite_valid_q;
@@ -507,6 +513,28 @@ module dbp_ftq
     start_pc_q[redirect_idx][PcWidth-1:OffsetWidth], exu_bpu_redirect_i.offset
   };
   assign ftq_restore_o.target = exu_bpu_redirect_i.target;
+
+  // Hold the redirect for the cycle in which the checkpoint reads return
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_valid_q <= 1'b0;
+    end else begin
+      restore_valid_q <= redirect_legal;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q <= '0;
+    end else if (redirect_legal) begin
+      restore_q <= ftq_restore_o;
+    end
+  end
+
+  always_comb begin
+    ftq_restore_held_o       = restore_q;
+    ftq_restore_held_o.valid = restore_valid_q;
+  end
 
   // Trainable flags
 

@@ -20,7 +20,9 @@ module dbp_hist
     input  ftq_idx_t     pred_hist_s3_idx_i,
     input  hist_snap_t   pred_hist_s3_snap_i,
     input  slot_layout_t pred_hist_s3_layout_i,
-    // Accepted redirect
+    // Accepted redirect: checkpoint read, then the restore a cycle later
+    input  logic         ftq_hist_read_valid_i,
+    input  ftq_idx_t     ftq_hist_read_idx_i,
     input  restore_t     ftq_hist_restore_i
 );
 
@@ -68,14 +70,8 @@ module dbp_hist
   path_t path_next;
   logic state_en;
 
-  // Registered redirect
-  logic restore_valid_q;
-  offset_t restore_offset_q;
-  logic restore_cond_q;
-  logic restore_taken_q;
-  logic restore_voided_q;
-  logic restore_path_taken_q;
-  logic [PathStepBits-1:0] restore_path_bits_q;
+  // Redirect in its restore cycle
+  logic restore_cond;
 
   // Checkpoint read and write
   checkpoint_t checkpoint_rd;
@@ -101,6 +97,7 @@ module dbp_hist
   itp_folds_t restored_itp_folds;
 
   // Path history steps
+  path_step_t restore_path_step;
   path_t restored_path;
   path_t shift_path_base;
   path_step_t shift_path_step;
@@ -119,48 +116,13 @@ module dbp_hist
   logic [WriteBits-1:0][GhrLen-1:0] write_sel;
 
   // Pick the source of the next state
-  assign restore_sel = restore_valid_q;
-  assign override_sel = pred_hist_s2_override_i && !restore_valid_q;
+  assign restore_sel = ftq_hist_restore_i.valid;
+  assign override_sel = pred_hist_s2_override_i && !ftq_hist_restore_i.valid;
   assign shift_bits = pred_hist_s0_fire_i ? pred_hist_s0_bits_i : '0;
 
   // A redirect accepted now replaces the whole state in the next cycle
-  assign state_en = !ftq_hist_restore_i.valid &&
-                    (restore_valid_q || pred_hist_s2_override_i || pred_hist_s0_fire_i);
-
-  // Register the redirect for the cycle of the checkpoint read data
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_valid_q <= 1'b0;
-    end else begin
-      restore_valid_q <= ftq_hist_restore_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_offset_q <= '0;
-      restore_cond_q   <= 1'b0;
-      restore_taken_q  <= 1'b0;
-      restore_voided_q <= 1'b0;
-    end else if (ftq_hist_restore_i.valid) begin
-      restore_offset_q <= ftq_hist_restore_i.offset;
-      restore_cond_q   <= ftq_hist_restore_i.kind == CfiCond;
-      restore_taken_q  <= ftq_hist_restore_i.taken;
-      restore_voided_q <= ftq_hist_restore_i.voided;
-    end
-  end
-
-  // Register the redirect's path step with its target folded to two bits
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_path_taken_q <= 1'b0;
-      restore_path_bits_q  <= '0;
-    end else if (ftq_hist_restore_i.valid) begin
-      restore_path_taken_q <= ftq_hist_restore_i.taken && ftq_hist_restore_i.kind != CfiNone &&
-          !ftq_hist_restore_i.voided;
-      restore_path_bits_q <= path_bits(ftq_hist_restore_i.target);
-    end
-  end
+  assign state_en = !ftq_hist_read_valid_i &&
+                    (ftq_hist_restore_i.valid || pred_hist_s2_override_i || pred_hist_s0_fire_i);
 
   // Checkpoint memory, one entry per queue entry
   dbp_ram_1r1w #(
@@ -168,8 +130,8 @@ module dbp_hist
       .Width(CheckpointWidth)
   ) u_checkpoint (
       .clk_i    (clk_i),
-      .rd_en_i  (ftq_hist_restore_i.valid),
-      .rd_addr_i(ftq_hist_restore_i.idx),
+      .rd_en_i  (ftq_hist_read_valid_i),
+      .rd_addr_i(ftq_hist_read_idx_i),
       .rd_data_o(checkpoint_rd),
       .wr_en_i  (pred_hist_s3_valid_i),
       .wr_addr_i(pred_hist_s3_idx_i),
@@ -194,21 +156,24 @@ module dbp_hist
   // Find the conditional slots before the redirect and the slot at it
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign slot_before[slot] = restore_layout.valid[slot] && restore_layout.cond[slot] &&
-                               (restore_layout.offset[slot] < restore_offset_q);
+                               (restore_layout.offset[slot] < ftq_hist_restore_i.offset);
     assign slot_at[slot] = restore_layout.valid[slot] &&
-                           (restore_layout.offset[slot] == restore_offset_q);
+                           (restore_layout.offset[slot] == ftq_hist_restore_i.offset);
   end
 
   // Build the redirected block's bits, zeros first, then its direction
-  assign restore_dir_valid  = restore_cond_q && |slot_at;
+  assign restore_cond = ftq_hist_restore_i.kind == CfiCond;
+  assign restore_dir_valid = restore_cond && |slot_at;
   assign restore_zero_count = 2'(slot_before[0]) + 2'(slot_before[1]);
 
   always_comb begin
     restore_bits = '0;
-    if (!restore_voided_q) begin
-      restore_bits.count   = restore_zero_count + 2'(restore_dir_valid);
-      restore_bits.bits[0] = restore_dir_valid && restore_taken_q && (restore_zero_count == 2'd0);
-      restore_bits.bits[1] = restore_dir_valid && restore_taken_q && (restore_zero_count == 2'd1);
+    if (!ftq_hist_restore_i.voided) begin
+      restore_bits.count = restore_zero_count + 2'(restore_dir_valid);
+      restore_bits.bits[0] = restore_dir_valid && ftq_hist_restore_i.taken &&
+          (restore_zero_count == 2'd0);
+      restore_bits.bits[1] = restore_dir_valid && ftq_hist_restore_i.taken &&
+          (restore_zero_count == 2'd1);
     end
   end
 
@@ -334,8 +299,10 @@ module dbp_hist
 
   // Shift the path history like the folds: the redirected block's step on
   // its checkpoint path, then the s0 block's, or the s2 block's final step
-  assign restored_path = restore_path_taken_q ?
-      {restore_snap.path[PathWidth-PathStepBits-1:0], restore_path_bits_q} : restore_snap.path;
+  assign restore_path_step.taken = ftq_hist_restore_i.taken &&
+      ftq_hist_restore_i.kind != CfiNone && !ftq_hist_restore_i.voided;
+  assign restore_path_step.target = ftq_hist_restore_i.target;
+  assign restored_path = path_shift(restore_snap.path, restore_path_step);
   assign shift_path_base = restore_sel ? restored_path : path_q;
   assign shift_path_step.taken = pred_hist_s0_fire_i && pred_hist_s0_path_i.taken;
   assign shift_path_step.target = pred_hist_s0_path_i.target;
@@ -442,8 +409,8 @@ module dbp_hist
   assign hist_pred_s0_snap_o.path = restore_sel ? restored_path : path_q;
 
   // Snapshots arrive without outgoing bits, which are read here instead, the
-  // return address of a redirect serves only the return stack, and the path
-  // step takes only the low bits of the target
+  // queue index and return address of a restore serve only the return stack,
+  // and the path step takes only the low bits of the target
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_snap_outgoing;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -452,6 +419,7 @@ module dbp_hist
     pred_hist_s3_snap_i.outgoing,
     pred_hist_s2_snap_i.itp_outgoing,
     pred_hist_s3_snap_i.itp_outgoing,
+    ftq_hist_restore_i.idx,
     ftq_hist_restore_i.rvc,
     ftq_hist_restore_i.pc,
     ftq_hist_restore_i.target[PcWidth-1:PathTargetBits]

@@ -19,7 +19,10 @@ module dbp_loop
   // s3: checkpoint write of the block's snapshot
   input  logic                       pred_loop_s3_valid_i,
   input  ftq_idx_t                   pred_loop_s3_idx_i,
-  // Accepted redirect, other than the start
+  // Accepted redirect other than the start: checkpoint read, then the
+  // restore a cycle later
+  input  logic                       ftq_loop_read_valid_i,
+  input  ftq_idx_t                   ftq_loop_read_idx_i,
   input  restore_t                   ftq_loop_restore_i,
   // Commit broadcast at u1
   input  update_t                    ftq_loop_u1_i,
@@ -116,11 +119,7 @@ module dbp_loop
   checkpoint_t checkpoint_s3_q;
 
   // Restore, one cycle after the redirect
-  logic restore_valid_q;
-  offset_t restore_offset_q;
-  logic restore_cond_q;
-  logic restore_taken_q;
-  logic restore_voided_q;
+  logic restore_cond;
   logic [CheckpointWidth-1:0] checkpoint_rd_data;
   checkpoint_t checkpoint_rd;
   logic [NumSlots-1:0] restore_apply;
@@ -272,8 +271,8 @@ module dbp_loop
     .Width(CheckpointWidth)
   ) u_checkpoint (
     .clk_i    (clk_i),
-    .rd_en_i  (ftq_loop_restore_i.valid),
-    .rd_addr_i(ftq_loop_restore_i.idx),
+    .rd_en_i  (ftq_loop_read_valid_i),
+    .rd_addr_i(ftq_loop_read_idx_i),
     .rd_data_o(checkpoint_rd_data),
     .wr_en_i  (pred_loop_s3_valid_i),
     .wr_addr_i(pred_loop_s3_idx_i),
@@ -283,39 +282,18 @@ module dbp_loop
 
   assign checkpoint_rd = checkpoint_rd_data;
 
-  // Register the redirect for the cycle of the checkpoint read data
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_valid_q <= 1'b0;
-    end else begin
-      restore_valid_q <= ftq_loop_restore_i.valid;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_offset_q <= '0;
-      restore_cond_q   <= 1'b0;
-      restore_taken_q  <= 1'b0;
-      restore_voided_q <= 1'b0;
-    end else if (ftq_loop_restore_i.valid) begin
-      restore_offset_q <= ftq_loop_restore_i.offset;
-      restore_cond_q   <= ftq_loop_restore_i.kind == CfiCond;
-      restore_taken_q  <= ftq_loop_restore_i.taken;
-      restore_voided_q <= ftq_loop_restore_i.voided;
-    end
-  end
-
   // Find the slots the redirected block actually reached and their outcomes
+  assign restore_cond = ftq_loop_restore_i.kind == CfiCond;
+
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       logic below;
       logic at;
-      below = checkpoint_rd.slot[slot].offset < restore_offset_q;
-      at = checkpoint_rd.slot[slot].offset == restore_offset_q;
-      restore_apply[slot] = checkpoint_rd.slot[slot].hit && !restore_voided_q
-                            && (below || (at && restore_cond_q));
-      restore_outcome[slot] = at && restore_taken_q;
+      below = checkpoint_rd.slot[slot].offset < ftq_loop_restore_i.offset;
+      at = checkpoint_rd.slot[slot].offset == ftq_loop_restore_i.offset;
+      restore_apply[slot] = checkpoint_rd.slot[slot].hit && !ftq_loop_restore_i.voided
+                            && (below || (at && restore_cond));
+      restore_outcome[slot] = at && ftq_loop_restore_i.taken;
       for (int unsigned entry = 0; entry < LoopEntries; entry++) begin
         hit_restore[slot][entry] = restore_apply[slot]
                                    && (checkpoint_rd.slot[slot].idx == loop_idx_t'(entry));
@@ -342,7 +320,7 @@ module dbp_loop
     for (int unsigned entry = 0; entry < LoopEntries; entry++) begin
       if (sweep_busy_i || train_alloc_u2[entry]) begin
         spec_d[entry] = '0;
-      end else if (restore_valid_q) begin
+      end else if (ftq_loop_restore_i.valid) begin
         spec_d[entry] = count_restore[entry];
       end else begin
         spec_d[entry] = count_s2[entry];
@@ -350,7 +328,8 @@ module dbp_loop
     end
   end
 
-  assign spec_en = sweep_busy_i || restore_valid_q || pred_loop_s2_valid_i || (|train_alloc_u2);
+  assign spec_en = sweep_busy_i || ftq_loop_restore_i.valid || pred_loop_s2_valid_i ||
+                   (|train_alloc_u2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -361,14 +340,16 @@ module dbp_loop
   end
 
   // Inputs that the loop predictor does not use. The start offset is left out
-  // because each slot brings its own.
+  // because each slot brings its own, and the restore needs no index because
+  // its checkpoint was read a cycle earlier.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    unused_inputs = ^{ftq_loop_restore_i.rvc, ftq_loop_restore_i.pc, ftq_loop_restore_i.target,
-                      pred_loop_s1_pc_i[OffsetWidth-1:0], btb_loop_s1_i.third};
+    unused_inputs = ^{ftq_loop_restore_i.idx, ftq_loop_restore_i.rvc, ftq_loop_restore_i.pc,
+                      ftq_loop_restore_i.target, pred_loop_s1_pc_i[OffsetWidth-1:0],
+                      btb_loop_s1_i.third};
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       unused_inputs ^= ^{btb_loop_s1_i.slot[slot].rvc, btb_loop_s1_i.slot[slot].target,
                          btb_loop_s1_i.slot[slot].way};

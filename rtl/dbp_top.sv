@@ -69,6 +69,7 @@ module dbp_top
   ftq_idx_t ftq_upd_u3_idx;
   err_event_t ftq_err;
   restore_t ftq_restore;
+  restore_t ftq_restore_held;
   logic ftq_redirect_taken;
   cfi_kind_e ftq_redirect_kind;
   logic ftq_commit_taken;
@@ -236,7 +237,9 @@ module dbp_top
       .pred_hist_s3_idx_i     (pred_ftq_s3.idx),
       .pred_hist_s3_snap_i    (pred_hist_s3_snap),
       .pred_hist_s3_layout_i  (pred_hist_s3_layout),
-      .ftq_hist_restore_i     (ftq_restore)
+      .ftq_hist_read_valid_i  (ftq_restore.valid),
+      .ftq_hist_read_idx_i    (ftq_restore.idx),
+      .ftq_hist_restore_i     (ftq_restore_held)
   );
 
   // TAGE direction predictor
@@ -287,7 +290,9 @@ module dbp_top
       .pred_loop_s2_taken_i (pred_loop_s2_taken),
       .pred_loop_s3_valid_i (pred_ftq_s3.valid),
       .pred_loop_s3_idx_i   (pred_ftq_s3.idx),
-      .ftq_loop_restore_i   (ftq_restore),
+      .ftq_loop_read_valid_i(ftq_restore.valid),
+      .ftq_loop_read_idx_i  (ftq_restore.idx),
+      .ftq_loop_restore_i   (ftq_restore_held),
       .ftq_loop_u1_i        (ftq_upd_u1),
       .loop_alloc_o         (loop_alloc)
   );
@@ -366,6 +371,7 @@ module dbp_top
       .ftq_upd_u3_valid_o      (ftq_upd_u3_valid),
       .ftq_upd_u3_idx_o        (ftq_upd_u3_idx),
       .ftq_restore_o           (ftq_restore),
+      .ftq_restore_held_o      (ftq_restore_held),
       .ftq_err_o               (ftq_err),
       .ftq_redirect_taken_o    (ftq_redirect_taken),
       .ftq_redirect_kind_o     (ftq_redirect_kind),

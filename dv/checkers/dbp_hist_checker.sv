@@ -19,8 +19,10 @@ module dbp_hist_checker
     input logic       pred_hist_s3_valid_i,
     input ftq_idx_t   pred_hist_s3_idx_i,
     input hist_snap_t pred_hist_s3_snap_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       ftq_hist_read_valid_i,
+    input ftq_idx_t   ftq_hist_read_idx_i,
     input restore_t   ftq_hist_restore_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // History state
     input logic         [    GhrLen-1:0]                  ghr_q,
@@ -30,7 +32,6 @@ module dbp_hist_checker
     input itp_folds_t                                     itp_folds_q,
     input logic         [ ItpTables-1:0][   NumSlots-1:0] itp_outgoing_q,
     input path_t                                          path_q,
-    input logic                                           restore_valid_q,
     input hist_snap_t                                     restore_snap,
     input slot_layout_t                                   restore_layout,
     input logic         [TageTables-1:0][HistOutBits-1:0] complete_outgoing,
@@ -176,9 +177,10 @@ module dbp_hist_checker
     return result;
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  restore_t restore_seen_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  restore_t restore;
+  logic restore_valid;
+  logic read_valid_seen_q;
+  ftq_idx_t read_idx_seen_q;
   logic shift_seen_q;
   logic redirect_seen_q;
   logic [1:0] shift_count_seen_q;
@@ -214,6 +216,9 @@ module dbp_hist_checker
   path_t path_expected_q;
   path_t written_path_q[FtqDepth];
 
+  assign restore = ftq_hist_restore_i;
+  assign restore_valid = restore.valid;
+
   // Remember the last cycle's state and what happened in it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,9 +229,9 @@ module dbp_hist_checker
       folds_seen_q       <= '0;
       itp_folds_seen_q   <= '0;
     end else begin
-      shift_seen_q <= pred_hist_s0_fire_i && !restore_valid_q && !pred_hist_s2_override_i &&
-          !ftq_hist_restore_i.valid;
-      redirect_seen_q <= ftq_hist_restore_i.valid;
+      shift_seen_q <= pred_hist_s0_fire_i && !restore_valid && !pred_hist_s2_override_i &&
+          !ftq_hist_read_valid_i;
+      redirect_seen_q <= ftq_hist_read_valid_i;
       shift_count_seen_q <= pred_hist_s0_bits_i.count;
       head_seen_q <= head_q;
       folds_seen_q <= folds_q;
@@ -234,12 +239,14 @@ module dbp_hist_checker
     end
   end
 
-  // Remember the redirect for the cycle of the checkpoint read
+  // Remember the checkpoint read for the restore of the next cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restore_seen_q <= '0;
+      read_valid_seen_q <= 1'b0;
+      read_idx_seen_q   <= '0;
     end else begin
-      restore_seen_q <= ftq_hist_restore_i;
+      read_valid_seen_q <= ftq_hist_read_valid_i;
+      read_idx_seen_q   <= ftq_hist_read_idx_i;
     end
   end
 
@@ -248,19 +255,19 @@ module dbp_hist_checker
     expected_count = 0;
     expected_bits  = '0;
     slot_at_offset = 1'b0;
-    if (!restore_seen_q.voided) begin
+    if (!restore.voided) begin
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         if (restore_layout.valid[slot] && restore_layout.cond[slot] &&
-            restore_layout.offset[slot] < restore_seen_q.offset && expected_count < NumSlots) begin
+            restore_layout.offset[slot] < restore.offset && expected_count < NumSlots) begin
           expected_bits[expected_count] = 1'b0;
           expected_count++;
         end
-        if (restore_layout.valid[slot] && restore_layout.offset[slot] == restore_seen_q.offset) begin
+        if (restore_layout.valid[slot] && restore_layout.offset[slot] == restore.offset) begin
           slot_at_offset = 1'b1;
         end
       end
-      if (restore_seen_q.kind == CfiCond && slot_at_offset && expected_count < NumSlots) begin
-        expected_bits[expected_count] = restore_seen_q.taken;
+      if (restore.kind == CfiCond && slot_at_offset && expected_count < NumSlots) begin
+        expected_bits[expected_count] = restore.taken;
         expected_count++;
       end
     end
@@ -288,9 +295,8 @@ module dbp_hist_checker
   end
 
   // Step the redirected block's checkpoint path by its taken target
-  assign restore_path_step.taken = restore_seen_q.taken && restore_seen_q.kind != CfiNone &&
-      !restore_seen_q.voided;
-  assign restore_path_step.target = restore_seen_q.target;
+  assign restore_path_step.taken = restore.taken && restore.kind != CfiNone && !restore.voided;
+  assign restore_path_step.target = restore.target;
   assign restored_path = path_shift(restore_snap.path, restore_path_step);
 
   // Step the path by the source that each cycle names
@@ -298,9 +304,9 @@ module dbp_hist_checker
   assign s0_path_step.target = pred_hist_s0_path_i.target;
 
   always_comb begin
-    if (ftq_hist_restore_i.valid) begin
+    if (ftq_hist_read_valid_i) begin
       path_expected_next = path_q;
-    end else if (restore_valid_q) begin
+    end else if (restore_valid) begin
       path_expected_next = path_shift(restored_path, s0_path_step);
     end else if (pred_hist_s2_override_i) begin
       path_expected_next = path_shift(pred_hist_s2_snap_i.path, pred_hist_s2_path_i);
@@ -341,7 +347,7 @@ module dbp_hist_checker
   else $error("overriding block shifts more than two bits");
 
   a_no_fire_on_redirect :
-  assert property (ftq_hist_restore_i.valid |-> !pred_hist_s0_fire_i)
+  assert property (ftq_hist_read_valid_i |-> !pred_hist_s0_fire_i)
   else $error("s0 fired in a redirect cycle");
 
   a_no_fire_on_override :
@@ -349,17 +355,23 @@ module dbp_hist_checker
   else $error("s0 fired in an override cycle");
 
   a_no_s3_on_redirect :
-  assert property (ftq_hist_restore_i.valid |-> !pred_hist_s3_valid_i)
+  assert property (ftq_hist_read_valid_i |-> !pred_hist_s3_valid_i)
   else $error("s3 wrote a checkpoint in a redirect cycle");
 
   a_no_override_after_redirect :
-  assert property (restore_valid_q |-> !pred_hist_s2_override_i)
+  assert property (restore_valid |-> !pred_hist_s2_override_i)
   else $error("override in the cycle after a redirect");
+
+  a_restore_after_read :
+  assert property (
+    restore_valid == read_valid_seen_q &&
+      (!read_valid_seen_q || restore.idx == read_idx_seen_q))
+  else $error("restore not in the cycle after its checkpoint read");
 
   // Snapshots handed back must match the history behind their own head
   a_override_snapshot :
   assert property (
-    pred_hist_s2_override_i && !restore_valid_q && !ftq_hist_restore_i.valid
+    pred_hist_s2_override_i && !restore_valid && !ftq_hist_read_valid_i
       |-> pred_hist_s2_snap_i.folds == override_folds &&
       pred_hist_s2_snap_i.itp_folds == override_itp_folds)
   else $error("override snapshot does not match the history at its head");
@@ -372,14 +384,14 @@ module dbp_hist_checker
 
   a_checkpoint_read :
   assert property (
-    restore_valid_q |-> restore_snap.folds == checkpoint_folds &&
+    restore_valid |-> restore_snap.folds == checkpoint_folds &&
       restore_snap.outgoing == checkpoint_outgoing &&
       restore_snap.itp_folds == checkpoint_itp_folds &&
       restore_snap.itp_outgoing == checkpoint_itp_outgoing)
   else $error("checkpoint read does not match the history at its head");
 
   a_checkpoint_path :
-  assert property (restore_valid_q |-> restore_snap.path == written_path_q[restore_seen_q.idx])
+  assert property (restore_valid |-> restore_snap.path == written_path_q[restore.idx])
   else $error("checkpoint read returned another path than the one written");
 
   // Registered folds and outgoing bits agree with the history every cycle
@@ -414,7 +426,7 @@ module dbp_hist_checker
   // The corrected block sees the checkpoint shifted by the actual bits
   a_restore_bypass :
   assert property (
-    restore_valid_q |-> hist_pred_s0_snap_o.head == restore_snap.head - ghr_ptr_t'(expected_count)
+    restore_valid |-> hist_pred_s0_snap_o.head == restore_snap.head - ghr_ptr_t'(expected_count)
       && hist_pred_s0_snap_o.folds == bypass_folds &&
       hist_pred_s0_snap_o.itp_folds == bypass_itp_folds &&
       hist_pred_s0_snap_o.path == restored_path)
@@ -423,7 +435,7 @@ module dbp_hist_checker
   // Without a restore the block sees the registered state
   a_snapshot_state :
   assert property (
-    !restore_valid_q |-> hist_pred_s0_snap_o.head == head_q &&
+    !restore_valid |-> hist_pred_s0_snap_o.head == head_q &&
       hist_pred_s0_snap_o.folds == folds_q && hist_pred_s0_snap_o.itp_folds == itp_folds_q &&
       hist_pred_s0_snap_o.path == path_q)
   else $error("s0 snapshot differs from the registered history");
@@ -446,30 +458,30 @@ module dbp_hist_checker
   // Restore corners
   c_restore_four_bits :
   cover property (
-    restore_valid_q && expected_count == 2 && pred_hist_s0_fire_i &&
+    restore_valid && expected_count == 2 && pred_hist_s0_fire_i &&
       pred_hist_s0_bits_i.count == 2'd2);
 
   c_restore_then_two_bits :
   cover property (
-    restore_valid_q && expected_count == 2 && pred_hist_s0_fire_i &&
+    restore_valid && expected_count == 2 && pred_hist_s0_fire_i &&
       pred_hist_s0_bits_i.count == 2'd2 ##1 pred_hist_s0_fire_i &&
       pred_hist_s0_bits_i.count == 2'd2);
 
   c_restore_voided :
-  cover property (restore_valid_q && restore_seen_q.voided);
+  cover property (restore_valid && restore.voided);
 
   c_back_to_back_redirects :
-  cover property (ftq_hist_restore_i.valid ##1 ftq_hist_restore_i.valid);
+  cover property (ftq_hist_read_valid_i ##1 ftq_hist_read_valid_i);
 
   c_override_two_bits :
   cover property (pred_hist_s2_override_i && pred_hist_s2_bits_i.count == 2'd2);
 
   // Path corners
   c_restore_path_taken :
-  cover property (restore_valid_q && restore_path_step.taken && s0_path_step.taken);
+  cover property (restore_valid && restore_path_step.taken && s0_path_step.taken);
 
   c_restore_path_not_taken :
-  cover property (restore_valid_q && !restore_path_step.taken && s0_path_step.taken);
+  cover property (restore_valid && !restore_path_step.taken && s0_path_step.taken);
 
   c_override_path_taken :
   cover property (pred_hist_s2_override_i && pred_hist_s2_path_i.taken);
@@ -490,6 +502,8 @@ bind dbp_hist dbp_hist_checker u_dbp_hist_checker (
     .pred_hist_s3_valid_i   (pred_hist_s3_valid_i),
     .pred_hist_s3_idx_i     (pred_hist_s3_idx_i),
     .pred_hist_s3_snap_i    (pred_hist_s3_snap_i),
+    .ftq_hist_read_valid_i  (ftq_hist_read_valid_i),
+    .ftq_hist_read_idx_i    (ftq_hist_read_idx_i),
     .ftq_hist_restore_i     (ftq_hist_restore_i),
     .ghr_q                  (ghr_q),
     .head_q                 (head_q),
@@ -498,7 +512,6 @@ bind dbp_hist dbp_hist_checker u_dbp_hist_checker (
     .itp_folds_q            (itp_folds_q),
     .itp_outgoing_q         (itp_outgoing_q),
     .path_q                 (path_q),
-    .restore_valid_q        (restore_valid_q),
     .restore_snap           (restore_snap),
     .restore_layout         (restore_layout),
     .complete_outgoing      (complete_outgoing),

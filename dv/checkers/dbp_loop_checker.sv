@@ -11,7 +11,11 @@ module dbp_loop_checker
   input logic        [   NumSlots-1:0]                  pred_loop_s2_update_i,
   input logic        [   NumSlots-1:0]                  pred_loop_s2_taken_i,
   input logic                                           pred_loop_s3_valid_i,
-  input logic                                           ftq_loop_restore_valid_i,
+  input logic                                           ftq_loop_read_valid_i,
+  input ftq_idx_t                                       ftq_loop_read_idx_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input restore_t                                       ftq_loop_restore_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input loop_s2_t                                       loop_pred_s2_o,
   input slot_count_t                                    loop_alloc_o,
   input logic        [LoopEntries-1:0]                  train_valid,
@@ -22,14 +26,14 @@ module dbp_loop_checker
   input logic        [   NumSlots-1:0][LoopEntries-1:0] hit_s1,
   input logic        [   NumSlots-1:0][LoopEntries-1:0] hit_s2_q,
   input logic        [LoopEntries-1:0]                  apply_s2,
-  input logic                                           restore_valid_q,
-  input logic                                           restore_voided_q,
-  input logic                                           restore_cond_q,
+  input logic                                           restore_cond,
   input logic        [   NumSlots-1:0]                  restore_apply
 );
 
   logic duplicate_tag;
   logic past_valid_q;
+  logic read_valid_q;
+  ftq_idx_t read_idx_q;
 
   // Compare every pair of valid entries
   always_comb begin
@@ -49,6 +53,17 @@ module dbp_loop_checker
       past_valid_q <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
+    end
+  end
+
+  // Remember the checkpoint read for the restore of the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_idx_q   <= '0;
+    end else begin
+      read_valid_q <= ftq_loop_read_valid_i;
+      read_idx_q   <= ftq_loop_read_idx_i;
     end
   end
 
@@ -97,12 +112,18 @@ module dbp_loop_checker
   else $error("slot 1 updated behind a taken slot 0");
 
   a_redirect_squashes :
-  assert property (ftq_loop_restore_valid_i |-> !pred_loop_s2_valid_i && !pred_loop_s3_valid_i)
+  assert property (ftq_loop_read_valid_i |-> !pred_loop_s2_valid_i && !pred_loop_s3_valid_i)
   else $error("s2 or s3 block valid in the cycle of a redirect");
 
   a_restore_stages_empty :
-  assert property (restore_valid_q |-> !pred_loop_s1_valid_i && !pred_loop_s2_valid_i)
+  assert property (ftq_loop_restore_i.valid |-> !pred_loop_s1_valid_i && !pred_loop_s2_valid_i)
   else $error("s1 or s2 block valid in the cycle of a restore");
+
+  // Each restore comes in the cycle after its checkpoint read, for the same entry
+  a_restore_after_read :
+  assert property (ftq_loop_restore_i.valid == read_valid_q
+                   && (!read_valid_q || ftq_loop_restore_i.idx == read_idx_q))
+  else $error("restore not in the cycle after its checkpoint read");
 
   // Speculative counts
   for (genvar entry = 0; entry < LoopEntries; entry++) begin : g_entry
@@ -116,7 +137,7 @@ module dbp_loop_checker
   else $error("loop table not clear after a sweep cycle");
 
   a_voided_applies_nothing :
-  assert property (restore_valid_q && restore_voided_q |-> restore_apply == '0)
+  assert property (ftq_loop_restore_i.valid && ftq_loop_restore_i.voided |-> restore_apply == '0)
   else $error("voided entry applies outcomes on restore");
 
   // A block without a valid s1 lookup reaches s2 as a miss
@@ -141,16 +162,16 @@ module dbp_loop_checker
   cover property (pred_loop_s1_valid_i && |(apply_s2 & (hit_s1[0] | hit_s1[1])));
 
   c_restore_meets_alloc :
-  cover property (restore_valid_q && |train_alloc_u2);
+  cover property (ftq_loop_restore_i.valid && |train_alloc_u2);
 
   c_restore_both_slots :
-  cover property (restore_valid_q && &restore_apply);
+  cover property (ftq_loop_restore_i.valid && &restore_apply);
 
   c_restore_non_branch :
-  cover property (restore_valid_q && !restore_cond_q && |restore_apply);
+  cover property (ftq_loop_restore_i.valid && !restore_cond && |restore_apply);
 
   c_restore_voided :
-  cover property (restore_valid_q && restore_voided_q);
+  cover property (ftq_loop_restore_i.valid && ftq_loop_restore_i.voided);
 
   c_alloc_both_slots :
   cover property (loop_alloc_o == 2'd2);
@@ -166,7 +187,9 @@ bind dbp_loop dbp_loop_checker u_dbp_loop_checker (
   .pred_loop_s2_update_i   (pred_loop_s2_update_i),
   .pred_loop_s2_taken_i    (pred_loop_s2_taken_i),
   .pred_loop_s3_valid_i    (pred_loop_s3_valid_i),
-  .ftq_loop_restore_valid_i(ftq_loop_restore_i.valid),
+  .ftq_loop_read_valid_i   (ftq_loop_read_valid_i),
+  .ftq_loop_read_idx_i     (ftq_loop_read_idx_i),
+  .ftq_loop_restore_i      (ftq_loop_restore_i),
   .loop_pred_s2_o          (loop_pred_s2_o),
   .loop_alloc_o            (loop_alloc_o),
   .train_valid             (train_valid),
@@ -177,8 +200,6 @@ bind dbp_loop dbp_loop_checker u_dbp_loop_checker (
   .hit_s1                  (hit_s1),
   .hit_s2_q                (hit_s2_q),
   .apply_s2                (apply_s2),
-  .restore_valid_q         (restore_valid_q),
-  .restore_voided_q        (restore_voided_q),
-  .restore_cond_q          (restore_cond_q),
+  .restore_cond            (restore_cond),
   .restore_apply           (restore_apply)
 );

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 CLOCK_PERIOD_NS = 2
 
@@ -199,17 +199,29 @@ class Bench:
         self.s2 = None
         self.s3 = None
         self.restore_last_cycle = False
+        self.restore_next = 0
         self.pending_restore_count = 0
         self.last_was_four = False
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk_i, CLOCK_PERIOD_NS, unit="ns").start())
         self.idle()
+        cocotb.start_soon(self.restore_register())
         await self.reset()
+
+    async def restore_register(self):
+        """Hand each cycle's redirect to the restore port at the clock edge,
+        as the queue's register does, and clear the port a cycle later."""
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.dut.ftq_hist_restore_i.value = self.restore_next
+            self.restore_next = 0
 
     async def reset(self, cycles=3):
         self.dut.rst_ni.value = 0
         self.idle()
+        self.restore_next = 0
+        self.dut.ftq_hist_restore_i.value = 0
         for _ in range(cycles):
             await FallingEdge(self.dut.clk_i)
         self.dut.rst_ni.value = 1
@@ -230,7 +242,8 @@ class Bench:
         self.dut.pred_hist_s3_idx_i.value = 0
         self.dut.pred_hist_s3_snap_i.value = 0
         self.dut.pred_hist_s3_layout_i.value = 0
-        self.dut.ftq_hist_restore_i.value = 0
+        self.dut.ftq_hist_read_valid_i.value = 0
+        self.dut.ftq_hist_read_idx_i.value = 0
 
     def shift(self, bits):
         for bit in bits:
@@ -311,7 +324,9 @@ class Bench:
         if redirect is not None:
             block, offset, kind, taken, voided, target = redirect
             bits = actual_bits(block.slots, offset, kind, taken, voided)
-            self.dut.ftq_hist_restore_i.value = pack_restore(
+            self.dut.ftq_hist_read_valid_i.value = 1
+            self.dut.ftq_hist_read_idx_i.value = block.idx
+            self.restore_next = pack_restore(
                 block.idx, offset, kind, taken, voided, pc=self.rng.getrandbits(PC_WIDTH), target=target
             )
             self.hist = block.hist

@@ -128,6 +128,8 @@ class LoopHarness:
         dut.pred_loop_s2_taken_i.value = 0
         dut.pred_loop_s3_valid_i.value = 0
         dut.pred_loop_s3_idx_i.value = 0
+        dut.ftq_loop_read_valid_i.value = 0
+        dut.ftq_loop_read_idx_i.value = 0
         dut.ftq_loop_restore_i.value = 0
         dut.ftq_loop_u1_i.value = 0
 
@@ -161,7 +163,11 @@ class LoopHarness:
             dut.pred_loop_s3_valid_i.value = 1
             dut.pred_loop_s3_idx_i.value = inputs.s3_idx
         if inputs.restore is not None:
-            r = inputs.restore
+            dut.ftq_loop_read_valid_i.value = 1
+            dut.ftq_loop_read_idx_i.value = inputs.restore.idx
+        # The queue hands over last cycle's redirect for the restore
+        if self.restore_next is not None:
+            _, r = self.restore_next
             dut.ftq_loop_restore_i.value = pack_restore(1, r.idx, r.offset, r.kind, r.taken, r.voided)
         if inputs.commit is not None:
             dut.ftq_loop_u1_i.value = pack_update(inputs.commit)

@@ -23,11 +23,14 @@ TAGE_ROW_BITS = 9 + 13
 TAGE_SLOT_BITS = 3 + 3 + 3 + 1 + 1 + 1
 TAGE_META_BITS = 6 * TAGE_ROW_BITS + SLOTS * TAGE_SLOT_BITS
 LOOP_META_BITS = 2 * SLOTS
-EN_BITS = 4
+ITP_TABLES = 5
+ITP_META_BITS = ITP_TABLES * (8 + 13) + 3 + 3 + 2 + 2 * PC_WIDTH
+EN_BITS = 5
 BIM_CTR_BITS = 2
-META_BITS = PC_WIDTH + EN_BITS + SLOTS * BTB_SLOT_BITS + HALFWORDS * BIM_CTR_BITS + TAGE_META_BITS + LOOP_META_BITS
+META_BITS = (PC_WIDTH + EN_BITS + SLOTS * BTB_SLOT_BITS + HALFWORDS * BIM_CTR_BITS + TAGE_META_BITS
+             + LOOP_META_BITS + ITP_META_BITS)
 UPDATE_BITS = 2 + FTQ_IDX_WIDTH + HALFWORDS + CFI_BITS + OFFSET_WIDTH + META_BITS
-RESTORE_BITS = 1 + FTQ_IDX_WIDTH + OFFSET_WIDTH + KIND_WIDTH + 1 + 1 + 1 + PC_WIDTH
+RESTORE_BITS = 1 + FTQ_IDX_WIDTH + OFFSET_WIDTH + KIND_WIDTH + 1 + 1 + 1 + 2 * PC_WIDTH
 LOOP_SLOT_BITS = 1 + 5 + 1 + 1
 
 # ctrl_en_t bits
@@ -80,9 +83,10 @@ def pack_btb_lookup(slots, third):
     return (pack_array([pack_btb_slot(slot) for slot in slots], BTB_SLOT_BITS) << 1) | int(third)
 
 
-def pack_restore(valid, idx, offset, kind, taken, voided, pc=0):
+def pack_restore(valid, idx, offset, kind, taken, voided, pc=0, target=0):
+    """restore_t: the instruction address and the correct next PC follow the flags."""
     return pack_fields([(valid, 1), (idx, FTQ_IDX_WIDTH), (offset, OFFSET_WIDTH), (kind, KIND_WIDTH),
-                        (taken, 1), (0, 1), (voided, 1), (pc, PC_WIDTH)])
+                        (taken, 1), (0, 1), (voided, 1), (pc, PC_WIDTH), (target, PC_WIDTH)])
 
 
 @dataclass(frozen=True)
@@ -123,8 +127,10 @@ def pack_update(update):
         tage = pack_array([int(taken) for taken in update.tage_taken], TAGE_SLOT_BITS)
     bim = pack_array(update.bim_ctrs, BIM_CTR_BITS)
     loop = pack_fields([(pack_array(update.used, 1), SLOTS), (pack_array(update.loop_taken, 1), SLOTS)])
+    # The ITP meta does not concern the loop predictor and stays zero
     meta = pack_fields([(update.start_pc, PC_WIDTH), (update.enables, EN_BITS), (btb, SLOTS * BTB_SLOT_BITS),
-                        (bim, HALFWORDS * BIM_CTR_BITS), (tage, TAGE_META_BITS), (loop, LOOP_META_BITS)])
+                        (bim, HALFWORDS * BIM_CTR_BITS), (tage, TAGE_META_BITS), (loop, LOOP_META_BITS),
+                        (0, ITP_META_BITS)])
     return pack_fields([(1, 1), (int(update.train), 1), (update.idx, FTQ_IDX_WIDTH), (update.cond_mask, HALFWORDS),
                         (cfi, CFI_BITS), (update.end_offset, OFFSET_WIDTH), (meta, META_BITS)])
 
