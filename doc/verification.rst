@@ -883,10 +883,10 @@ prediction while the enable is clear. The nested-loop workloads
 
 The traces that hold indirect jumps or calls (``dispatch``, ``fptr``,
 ``interp``, ``switch`` and ``vcall``) also run with ``ITP_EN`` = 0 and
-``LOOP_EN`` = 0. These runs go through ``dv/accuracy/ctrl_runs.py``, which
-writes any ``CTRL`` value in the same way, with the seed of the other
-runs, and fails if a block takes the ITP target while the enable is
-clear. An indirect misprediction is a redirect of kind ``CfiIjump`` or
+``LOOP_EN`` = 0. The short-trace testbench takes the whole ``CTRL``
+value for these runs, writes it during the sweep after reset with the
+seed of the other runs, and fails if a block takes the ITP target while
+the enable is clear. An indirect misprediction is a redirect of kind ``CfiIjump`` or
 ``CfiIcall``, BTB misses included, and it counts once its instruction has
 committed. The figures are per 1,000 committed indirect jumps and calls.
 The model's TAGE path with and without the ITP runs beside them, each at
@@ -1434,6 +1434,10 @@ the harness and are not properties of the design.
        (``Rows``)
      - Reset in the first cycle. Any commit on any cycle, with row indices
        below 4.
+   * - ``dbp_itp_train_formal``
+     - ``dbp_itp_train`` with 4 useful-bit rows per table (``Rows``)
+     - Reset in the first cycle. Any commit on any cycle, with row indices
+       below 4.
    * - ``dbp_ftq_formal``
      - ``dbp_ftq`` with 4 entries (``Depth``), and the prediction stages
        as the stage checker asserts them: s0 fires exactly when a started
@@ -1456,6 +1460,11 @@ in order, the start offsets and the flags of a table flush), built from
 stand for parts of the design that the harnesses leave out, and both are
 asserted in every simulation: the stage rules by ``dbp_pred_checker`` and
 the meta that a commit reads by ``a_commit_meta`` of ``dbp_ftq_checker``.
+The queue proof also shows that a commit trains with the enables and the
+ITP meta that s3 wrote for its own entry after the entry was reserved,
+which its harness checks against a reference copy of those fields. It
+maps the memories to flops (``smtbmc --nomem``), because the induction
+with memories kept as arrays did not finish in four minutes.
 The four-cycle rule and a commit that agrees with its block are rules
 that :doc:`interface` sets for the backend. The proofs sample the reset
 on clock edges, so they do not cover a reset that is asserted and
@@ -1486,6 +1495,17 @@ released between two edges.
      - ``a_alloc_useful_zero``, ``a_alloc_useful_zero_at_write``,
        ``a_forward``
      - The same names (``dbp_tage_checker``)
+   * - ITP allocation never overwrites an entry whose useful bit is set,
+       allocates at most once per commit, only in a table longer than the
+       provider, and never for a miss provided by T5 (review row I4)
+     - ``a_alloc_useful_zero``, ``a_alloc_useful_zero_at_write``,
+       ``a_forward``, ``a_alloc_onehot``, ``a_alloc_longer``,
+       ``a_alloc_not_longest``
+     - The same names (``dbp_itp_train_checker``)
+   * - A commit trains with the meta written for its own entry, ITP part
+       and enables included (review row I3)
+     - ``a_train_meta``
+     - ``a_train_meta``, ``a_commit_meta`` (``dbp_ftq_checker``)
    * - The commit, fetch and BPU pointers keep their order
      - ``a_live_max``, ``a_fetch_order``, ``a_idle_before_start``
      - The same names (``dbp_ftq_checker``)
@@ -1515,9 +1535,10 @@ the behaviour. The cover task of each harness shows that the assumptions
 leave the interesting cases open: a full queue, a redirect and a commit
 that the progress properties start from, a settling commit and a second
 takeover of one entry, a TAGE allocation in every table for both slots,
-and an unmapped access, a flush and a write lost in reset on the register
+an ITP allocation in every table, a commit that trains with the ITP
+enabled, and an unmapped access, a flush and a write lost in reset on the register
 port. The figures below are from one run of ``dv/formal/run.py`` with
-four proofs at a time, which took 11 seconds in all.
+four proofs at a time, which took 17 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -1529,19 +1550,23 @@ four proofs at a time, which took 11 seconds in all.
    * - ``regs_prove``, ``regs_cover``
      - k-induction, cover
      - 3, 8
-     - 2.2 s, 1.6 s
+     - 3.4 s, 2.8 s
    * - ``tage_train_prove``, ``tage_train_cover``
      - k-induction, cover
      - 2, 6
-     - 1.9 s, 4.7 s
+     - 2.4 s, 5.5 s
+   * - ``itp_train_prove``, ``itp_train_cover``
+     - k-induction, cover
+     - 2, 8
+     - 1.6 s, 2.3 s
    * - ``ftq_prove``, ``ftq_cover``
      - k-induction, cover
      - 4, 13
-     - 2.8 s, 6.7 s
+     - 13.6 s, 7.1 s
    * - ``ras_prove``, ``ras_cover``
      - k-induction, cover
      - 4, 12
-     - 8.0 s, 8.6 s
+     - 8.7 s, 8.9 s
 
 The simulation half of the target runs ``queue_full`` on ``recursion``,
 ``register_decode`` and ``reset_first_access`` with every bound checker,
@@ -1589,7 +1614,7 @@ both readys, ``apb_pready_o`` and ``apb_pslverr_o`` are known, that the
 readys rise in the cycle after the initialization sweep, and that the first
 fetch request after a start redirect has the start PC.
 
-``make eqcheck`` proves the routed netlist of ``make pnr`` equal to the RTL,
+``make equiv`` proves the routed netlist of ``make pnr`` equal to the RTL,
 with the register file macros compared at their pins.
 
 What is not checked

@@ -29,12 +29,13 @@ from traces import LOOKAHEAD, read_trace, stream_prefix, write_trace  # noqa: E4
 
 BUILD_ROOT = Path(os.environ.get("DBP_BUILD_ROOT", ROOT / "build"))
 TEST_FILE = DV_DIR / "tests" / "test_top_accuracy.py"
-CTRL_TEST_FILE = HERE / "ctrl_runs.py"
 MODELS = {"gshare": Gshare, "TAGE": TagePath, "TAGE+loop": LoopTagePath, "TAGE+ITP": TagePath}
 DEFAULT_INSTRUCTIONS = 50000
 
-# The TAGE-path runs with the ITP disabled as well
-ITP_OFF_CTRL = CTRL_RESET & ~CTRL_LOOP_EN & ~CTRL_ITP_EN
+# CTRL of the TAGE-path runs, of the loop predictor's runs and of the TAGE-path runs without the ITP
+TAGE_CTRL = CTRL_RESET & ~CTRL_LOOP_EN
+LOOP_CTRL = CTRL_RESET
+ITP_OFF_CTRL = TAGE_CTRL & ~CTRL_ITP_EN
 
 
 def log(message):
@@ -85,25 +86,25 @@ def make_traces(args, trace_dir, comments):
 
 # Design runs
 
-def run_design(args, trace_dir, figures_dir, runs, ctrl_runs):
+def ctrl_text(ctrl):
+    return "" if ctrl is None else f"{ctrl:#x}"
+
+
+def figures_name(name, ctrl):
+    """Figures file of one run, named after its case in test_top_accuracy.py."""
+    return f"{file_name(name)}-reset.json" if ctrl is None else f"{file_name(name)}-ctrl{ctrl:02x}.json"
+
+
+def run_design(args, trace_dir, figures_dir, runs):
     env = dict(os.environ)
     env["DBP_ACCURACY_TRACES"] = str(trace_dir)
-    env["DBP_ACCURACY_RUNS"] = ",".join(f"{file_name(name)}:{loop}" for name, loop in runs)
-    env["DBP_ACCURACY_CTRL_RUNS"] = ",".join(f"{file_name(name)}:{ctrl:#x}" for name, ctrl in ctrl_runs)
+    env["DBP_ACCURACY_RUNS"] = ",".join(f"{file_name(name)}:{ctrl_text(ctrl)}" for name, ctrl in runs)
     env["DBP_ACCURACY_FIGURES"] = str(figures_dir)
-    command = [sys.executable, "-m", "pytest", "-v", "-p", "no:cacheprovider", str(TEST_FILE)]
-    if ctrl_runs:
-        command += [str(CTRL_TEST_FILE)]
-    command += ["-k", "rtl_trace or ctrl_trace"]
+    command = [sys.executable, "-m", "pytest", "-v", "-p", "no:cacheprovider", str(TEST_FILE), "-k", "rtl_trace"]
     if args.jobs > 1:
         command += ["-n", str(args.jobs)]
-    log(f"running {len(runs) + len(ctrl_runs)} design runs on {args.jobs} workers: {' '.join(command[1:])}")
+    log(f"running {len(runs)} design runs on {args.jobs} workers: {' '.join(command[1:])}")
     return subprocess.run(command, cwd=ROOT, env=env).returncode
-
-
-def ctrl_figures_name(name, ctrl):
-    """Figures file that ctrl_runs.py writes for one run."""
-    return f"{file_name(name)}-ctrl{ctrl:02x}.json"
 
 
 def indirect_count(trace, count):
@@ -299,40 +300,37 @@ def main():
             indirect[name] = count
     log(f"indirect jumps and calls in {', '.join(f'{name} ({count})' for name, count in indirect.items()) or 'none'}")
     if args.reset_enables:
-        runs = [(name, "") for name in workloads]
-        ctrl_runs = []
+        tage_ctrl = None
+        runs = [(name, tage_ctrl) for name in workloads]
     else:
-        runs = [(name, "0") for name in workloads]
-        runs += [(name, "1") for name in workloads if name in LOOP_WORKLOADS]
-        ctrl_runs = [(name, ITP_OFF_CTRL) for name in indirect]
+        tage_ctrl = TAGE_CTRL
+        runs = [(name, tage_ctrl) for name in workloads]
+        runs += [(name, LOOP_CTRL) for name in workloads if name in LOOP_WORKLOADS]
+        runs += [(name, ITP_OFF_CTRL) for name in indirect]
     figures_dir = (args.build_dir / "figures").resolve()
     figures_dir.mkdir(parents=True, exist_ok=True)
     for old in figures_dir.glob("*.json"):
         old.unlink()
-    status = run_design(args, trace_dir, figures_dir, runs, ctrl_runs)
+    status = run_design(args, trace_dir, figures_dir, runs)
     figures = {}
-    for name, loop in runs:
-        path = figures_dir / f"{file_name(name)}-loop{loop or 'reset'}.json"
+    for name, ctrl in runs:
+        path = figures_dir / figures_name(name, ctrl)
         if path.exists():
-            figures[(name, loop)] = json.loads(path.read_text())
-    for name, ctrl in ctrl_runs:
-        path = figures_dir / ctrl_figures_name(name, ctrl)
-        if path.exists():
-            figures[(name, "itp0")] = json.loads(path.read_text())
-    missing = [f"{name} (LOOP_EN {loop or 'as after reset'})" for name, loop in runs if (name, loop) not in figures]
-    missing += [f"{name} (CTRL {ctrl:#x})" for name, ctrl in ctrl_runs if (name, "itp0") not in figures]
+            figures[(name, ctrl)] = json.loads(path.read_text())
+    missing = [
+        f"{name} (CTRL {ctrl_text(ctrl) or 'as after reset'})" for name, ctrl in runs if (name, ctrl) not in figures
+    ]
     if missing:
         log(f"design runs without figures: {', '.join(missing)}")
 
     # Run gshare and the model's path at each trace's training delays
-    tage_loop = "" if args.reset_enables else "0"
     model = "TAGE+loop" if args.reset_enables else "TAGE"
     jobs = []
     for name in workloads:
         trace = str(trace_dir / f"{file_name(name)}.trace.gz")
-        settings = [(tage_loop, predictor, predictor) for predictor in ("gshare", model)]
-        if (name, "itp0") in figures:
-            settings += [(tage_loop, "TAGE+ITP", "ITP on"), ("itp0", "TAGE", "ITP off")]
+        settings = [(tage_ctrl, predictor, predictor) for predictor in ("gshare", model)]
+        if (name, ITP_OFF_CTRL) in figures:
+            settings += [(tage_ctrl, "TAGE+ITP", "ITP on"), (ITP_OFF_CTRL, "TAGE", "ITP off")]
         for setting, predictor, label in settings:
             run = figures.get((name, setting))
             if run is None:
@@ -352,7 +350,7 @@ def main():
 
     rows = []
     for name in workloads:
-        run = figures.get((name, tage_loop))
+        run = figures.get((name, tage_ctrl))
         if run is None:
             continue
         gshare = results[(name, "gshare")]
@@ -380,9 +378,9 @@ def main():
             f"{reduction(model_rate, gshare)} fewer for the model's {label} path in the same harness"
         )
     loop_rows = [
-        {"name": name, "on": figures[(name, "1")], "off": figures[(name, "0")]}
+        {"name": name, "on": figures[(name, LOOP_CTRL)], "off": figures[(name, TAGE_CTRL)]}
         for name in workloads
-        if (name, "1") in figures and (name, "0") in figures
+        if (name, LOOP_CTRL) in figures and (name, TAGE_CTRL) in figures
     ]
     if loop_rows:
         rate_on, rate_off = report_loop(loop_rows)
@@ -397,13 +395,13 @@ def main():
     itp_rows = [
         {
             "name": name,
-            "on": figures[(name, tage_loop)],
-            "off": figures[(name, "itp0")],
+            "on": figures[(name, tage_ctrl)],
+            "off": figures[(name, ITP_OFF_CTRL)],
             "model_on": results[(name, "ITP on")],
             "model_off": results[(name, "ITP off")],
         }
         for name in workloads
-        if (name, tage_loop) in figures and (name, "itp0") in figures
+        if (name, tage_ctrl) in figures and (name, ITP_OFF_CTRL) in figures
     ]
     if itp_rows:
         design_on, design_off, model_on, model_off = report_itp(itp_rows)

@@ -17,6 +17,7 @@ ROOT = Path(__file__).resolve().parents[2]
 BUILD_ROOT = build_root(ROOT)
 TOP_DIR = Path(__file__).resolve().parent / "top"
 BUILD_DIR = BUILD_ROOT / "vtop"
+RUNS_DIR = BUILD_DIR / "runs"
 SIM_LIST = ROOT / "dv" / "sim.f"
 WRAPPER = ROOT / "dv" / "tb" / "dbp_tb.sv"
 TOPLEVEL = "dbp_tb"
@@ -137,10 +138,14 @@ CASES = [
 ]
 
 
+def case_name(test, program, seed, suffix=""):
+    """Test id of a top-level case, which also names its run folder."""
+    return f"{test}-{program.replace(':', '')}-{seed}{suffix}"
+
+
 def case_id(case):
     test, program, _, seed, plusargs, _ = case
-    suffix = "-randinit" if plusargs else ""
-    return f"{test}-{program.replace(':', '')}-{seed}{suffix}"
+    return case_name(test, program, seed, "-randinit" if plusargs else "")
 
 
 def list_sources(file_list, seen=None):
@@ -195,25 +200,32 @@ def top_build():
     return runner
 
 
-@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
-def test_top(top_build, case):
-    test, program, cycles, seed, plusargs, cover = case
-    run_dir = BUILD_DIR / "runs" / case_id(case)
-    top_build.test(
-        test_module="top_cases",
+def run_case(runner, module, test, program, cycles, seed, suffix="", plusargs=(), cover=(), env=None):
+    """Run one cocotb test of the top level in the run folder named by its test id."""
+    name = case_name(test, program, seed, suffix)
+    runner.test(
+        test_module=module,
         hdl_toplevel=TOPLEVEL,
         hdl_toplevel_lang="verilog",
         testcase=test,
         seed=seed,
         build_dir=BUILD_DIR,
-        test_dir=run_dir,
-        plusargs=plusargs,
+        test_dir=RUNS_DIR / name,
+        plusargs=list(plusargs),
         extra_env={
             "TOP_PROGRAM": program,
             "TOP_CYCLES": str(cycles),
             "TOP_SEED": str(seed),
             "TOP_REQUIRE": ",".join(cover),
-            "TOP_START_CTRL": CASE_CTRL.get(case_id(case), ""),
+            "TOP_START_CTRL": CASE_CTRL.get(name, ""),
+            **(env or {}),
         },
         timescale=("1ns", "1ps"),
     )
+
+
+@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+def test_top(top_build, case):
+    test, program, cycles, seed, plusargs, cover = case
+    suffix = "-randinit" if plusargs else ""
+    run_case(top_build, "top_cases", test, program, cycles, seed, suffix, plusargs, cover)

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import pytest
 
-from test_top import BUILD_DIR, ROOT, TOPLEVEL, top_build  # noqa: F401
+from test_top import BUILD_DIR, ROOT, RUNS_DIR, TOPLEVEL, case_name, run_case, top_build  # noqa: F401
 
 TRACE_DIR = ROOT / "dv" / "tests" / "cases" / "traces"
 
@@ -21,20 +21,18 @@ TRACE_CASES = [
     ("dispatch", 612, ["itp_provided_ijump", "itp_beats_btb"]),
 ]
 
-# Traces and LOOP_EN settings chosen by make accuracy-rtl, as NAME:LOOP with LOOP 0, 1 or empty for
-# CTRL as after reset
+# Traces and CTRL values chosen by make accuracy-rtl, as NAME:CTRL with CTRL empty for the value after reset
 RTL_TRACE_DIR = Path(os.environ.get("DBP_ACCURACY_TRACES", "."))
 RTL_FIGURES = os.environ.get("DBP_ACCURACY_FIGURES")
 RTL_CASES = [tuple(run.split(":")) for run in os.environ.get("DBP_ACCURACY_RUNS", "").split(",") if run]
 
 
 def rtl_case_id(case):
-    name, loop = case
-    return f"{name}-loop{loop or 'reset'}"
+    name, ctrl = case
+    return f"{name}-ctrl{int(ctrl, 0):02x}" if ctrl else f"{name}-reset"
 
 
-def run_trace(runner, name, trace, seed, loop, figures_file, cover=()):
-    run_dir = BUILD_DIR / "runs" / name
+def run_trace(runner, name, trace, seed, ctrl, figures_file, cover=()):
     figures_file.unlink(missing_ok=True)
     runner.test(
         test_module="top_accuracy",
@@ -43,11 +41,11 @@ def run_trace(runner, name, trace, seed, loop, figures_file, cover=()):
         testcase="short_trace",
         seed=seed,
         build_dir=BUILD_DIR,
-        test_dir=run_dir,
+        test_dir=RUNS_DIR / name,
         extra_env={
             "TOP_TRACE": str(trace),
             "TOP_SEED": str(seed),
-            "TOP_LOOP_EN": loop,
+            "TOP_CTRL": ctrl,
             "TOP_FIGURES": str(figures_file),
             "TOP_REQUIRE": ",".join(cover),
         },
@@ -69,25 +67,9 @@ def run_trace(runner, name, trace, seed, loop, figures_file, cover=()):
 @pytest.mark.parametrize("case", CASES, ids=[f"{case[0]}-{case[2]}" for case in CASES])
 def test_top_accuracy(top_build, case):  # noqa: F811
     program, cycles, seed = case
-    run_dir = BUILD_DIR / "runs" / f"accuracy-{program}-{seed}"
-    figures_file = run_dir / "figures.json"
+    figures_file = RUNS_DIR / case_name("accuracy", program, seed) / "figures.json"
     figures_file.unlink(missing_ok=True)
-    top_build.test(
-        test_module="top_accuracy",
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        testcase="accuracy",
-        seed=seed,
-        build_dir=BUILD_DIR,
-        test_dir=run_dir,
-        extra_env={
-            "TOP_PROGRAM": program,
-            "TOP_CYCLES": str(cycles),
-            "TOP_SEED": str(seed),
-            "TOP_FIGURES": str(figures_file),
-        },
-        timescale=("1ns", "1ps"),
-    )
+    run_case(top_build, "top_accuracy", "accuracy", program, cycles, seed, env={"TOP_FIGURES": str(figures_file)})
     if not figures_file.exists():
         pytest.fail(f"the run left no figures in {figures_file}")
     figures = json.loads(figures_file.read_text())
@@ -105,7 +87,7 @@ def test_top_trace(top_build, case):  # noqa: F811
     trace = TRACE_DIR / f"{name}.trace.gz"
     if not trace.exists():
         pytest.fail(f"committed trace {trace} is missing")
-    figures_file = BUILD_DIR / "runs" / f"trace-{name}-{seed}.json"
+    figures_file = RUNS_DIR / f"trace-{name}-{seed}.json"
     run_trace(top_build, f"trace-{name}-{seed}", trace, seed, "", figures_file, cover)
 
 
@@ -114,9 +96,9 @@ if RTL_CASES:
 
     @pytest.mark.parametrize("case", RTL_CASES, ids=[rtl_case_id(case) for case in RTL_CASES])
     def test_top_rtl_trace(top_build, case):  # noqa: F811
-        name, loop = case
-        figures_dir = Path(RTL_FIGURES) if RTL_FIGURES else BUILD_DIR / "runs"
+        name, ctrl = case
+        figures_dir = Path(RTL_FIGURES) if RTL_FIGURES else RUNS_DIR
         figures_dir.mkdir(parents=True, exist_ok=True)
         trace = RTL_TRACE_DIR / f"{name}.trace.gz"
-        case_name = rtl_case_id(case)
-        run_trace(top_build, f"rtl-{case_name}", trace, 621, loop, figures_dir / f"{case_name}.json")
+        run_name = rtl_case_id(case)
+        run_trace(top_build, f"rtl-{run_name}", trace, 621, ctrl, figures_dir / f"{run_name}.json")

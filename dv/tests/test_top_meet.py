@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_top import BUILD_DIR, TOPLEVEL, top_build  # noqa: F401
+from test_top import case_name, run_case, top_build  # noqa: F401
 
 # Test, program, cycles, seed, cover points the run must hit
 CASES = [
@@ -14,27 +14,9 @@ CASES = [
 ]
 
 
-def case_id(case):
-    test, program, _, seed, _ = case
-    return f"{test}-{program.replace(':', '')}-{seed}"
-
-
-@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+@pytest.mark.parametrize(
+    "case", CASES, ids=[case_name(test, program, seed) for test, program, _, seed, _ in CASES]
+)
 def test_top_meet(top_build, case):  # noqa: F811
     test, program, cycles, seed, cover = case
-    top_build.test(
-        test_module="top_meet",
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        testcase=test,
-        seed=seed,
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR / "runs" / case_id(case),
-        extra_env={
-            "TOP_PROGRAM": program,
-            "TOP_CYCLES": str(cycles),
-            "TOP_SEED": str(seed),
-            "TOP_REQUIRE": ",".join(cover),
-        },
-        timescale=("1ns", "1ps"),
-    )
+    run_case(top_build, "top_meet", test, program, cycles, seed, cover=cover)

@@ -6,7 +6,7 @@ import subprocess
 
 import pytest
 
-from test_top import BUILD_DIR, CASE_CTRL, ROOT, TOPLEVEL, top_build  # noqa: F401
+from test_top import ROOT, case_name, run_case, top_build  # noqa: F401
 
 # The import of test_top puts the cocotb modules on the path
 import top_regs  # noqa: E402
@@ -29,31 +29,12 @@ CASES = [
 ]
 
 
-def case_id(case):
-    _, test, program, _, seed, _ = case
-    return f"{test}-{program.replace(':', '')}-{seed}"
-
-
-@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+@pytest.mark.parametrize(
+    "case", CASES, ids=[case_name(test, program, seed) for _, test, program, _, seed, _ in CASES]
+)
 def test_top_regs(top_build, case):  # noqa: F811
     module, test, program, cycles, seed, counted = case
-    top_build.test(
-        test_module=module,
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        testcase=test,
-        seed=seed,
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR / "runs" / case_id(case),
-        extra_env={
-            "TOP_PROGRAM": program,
-            "TOP_CYCLES": str(cycles),
-            "TOP_SEED": str(seed),
-            "TOP_COUNTED": ",".join(counted),
-            "TOP_START_CTRL": CASE_CTRL.get(case_id(case), ""),
-        },
-        timescale=("1ns", "1ps"),
-    )
+    run_case(top_build, module, test, program, cycles, seed, env={"TOP_COUNTED": ",".join(counted)})
 
 
 def test_register_header():

@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_top import BUILD_DIR, CASE_CTRL, TOPLEVEL, top_build  # noqa: F401
+from test_top import RUNS_DIR, case_name, run_case, top_build  # noqa: F401
 
 READ_LOG = "ram_reads.log"
 
@@ -18,33 +18,21 @@ CASES = [
 ]
 
 
-def case_id(case):
-    test, program, _, seed, _ = case
-    return f"{test}-{program.replace(':', '')}-{seed}"
-
-
-@pytest.mark.parametrize("case", CASES, ids=[case_id(case) for case in CASES])
+@pytest.mark.parametrize(
+    "case", CASES, ids=[case_name(test, program, seed) for test, program, _, seed, _ in CASES]
+)
 def test_top_review(top_build, case):  # noqa: F811
     test, program, cycles, seed, cover = case
-    run_dir = BUILD_DIR / "runs" / case_id(case)
-    read_log = run_dir / READ_LOG
+    read_log = RUNS_DIR / case_name(test, program, seed) / READ_LOG
     read_log.unlink(missing_ok=True)
-    top_build.test(
-        test_module="top_review",
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        testcase=test,
-        seed=seed,
-        build_dir=BUILD_DIR,
-        test_dir=run_dir,
+    run_case(
+        top_build,
+        "top_review",
+        test,
+        program,
+        cycles,
+        seed,
         plusargs=[f"+ram_read_log={read_log}"],
-        extra_env={
-            "TOP_PROGRAM": program,
-            "TOP_CYCLES": str(cycles),
-            "TOP_SEED": str(seed),
-            "TOP_REQUIRE": ",".join(cover),
-            "TOP_READ_LOG": str(read_log),
-            "TOP_START_CTRL": CASE_CTRL.get(case_id(case), ""),
-        },
-        timescale=("1ns", "1ps"),
+        cover=cover,
+        env={"TOP_READ_LOG": str(read_log)},
     )

@@ -2,7 +2,7 @@
 
 import pytest
 
-from test_top import BUILD_DIR, TOPLEVEL, top_build  # noqa: F401
+from test_top import case_name, run_case, top_build  # noqa: F401
 
 def random_state(seed):
     return ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
@@ -16,9 +16,13 @@ CASES = [
 ]
 
 
+def randinit_suffix(plusargs):
+    return f"-randinit{plusargs[-1].rsplit('+', 1)[-1]}"
+
+
 def case_id(case):
     _, test, program, _, seed, plusargs, _ = case
-    return f"{test}-{program.replace(':', '')}-{seed}-randinit{plusargs[-1].rsplit('+', 1)[-1]}"
+    return case_name(test, program, seed, randinit_suffix(plusargs))
 
 
 @pytest.mark.parametrize(
@@ -28,20 +32,4 @@ def case_id(case):
 )
 def test_top_soak(top_build, case):  # noqa: F811
     module, test, program, cycles, seed, plusargs, _ = case
-    top_build.test(
-        test_module=module,
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        testcase=test,
-        seed=seed,
-        build_dir=BUILD_DIR,
-        test_dir=BUILD_DIR / "runs" / case_id(case),
-        plusargs=plusargs,
-        extra_env={
-            "TOP_PROGRAM": program,
-            "TOP_CYCLES": str(cycles),
-            "TOP_SEED": str(seed),
-            "TOP_REQUIRE": "",
-        },
-        timescale=("1ns", "1ps"),
-    )
+    run_case(top_build, module, test, program, cycles, seed, randinit_suffix(plusargs), plusargs)

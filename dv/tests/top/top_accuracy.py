@@ -9,7 +9,7 @@ from pathlib import Path
 import cocotb
 
 from model import CfiKind
-from model.control import CTRL_ADDR, CTRL_LOOP_EN, CTRL_RESET
+from model.control import CTRL_ADDR, CTRL_ITP_EN, CTRL_LOOP_EN, CTRL_RESET
 from model.itp import INDIRECT_KINDS
 from top_backend import BenchError, Knobs
 from top_bench import Bench, CheckFailure
@@ -252,7 +252,8 @@ async def short_trace(dut):
     """Conditional mispredictions per 1000 conditional branches over a recorded trace."""
     trace = Path(os.environ["TOP_TRACE"])
     seed = int(os.environ.get("TOP_SEED", "1"))
-    loop = os.environ.get("TOP_LOOP_EN", "")
+    ctrl_text = os.environ.get("TOP_CTRL", "")
+    ctrl = int(ctrl_text, 0) if ctrl_text else None
     stream = read_trace(trace)
     program = Program(stream.name, {}, {}, stream.pc[0])
     bench = AccuracyBench(program, seed, ACCURACY_KNOBS, dut._log, stream)
@@ -260,18 +261,17 @@ async def short_trace(dut):
     if target <= 0:
         raise CheckFailure(f"trace {trace.name} is shorter than the {LOOKAHEAD} instructions of lookahead")
     dut._log.info(
-        "accuracy of trace %s: %d instructions, %d to commit, seed %d, loop predictor %s",
+        "accuracy of trace %s: %d instructions, %d to commit, seed %d, CTRL %s",
         stream.name,
         len(stream),
         target,
         seed,
-        {"": "as after reset", "0": "off", "1": "on"}[loop],
+        "as after reset" if ctrl is None else f"{ctrl:#x}",
     )
     harness = Harness(dut, bench)
     await harness.power_on()
-    if loop:
-        value = CTRL_RESET if loop == "1" else CTRL_RESET & ~CTRL_LOOP_EN
-        await write_ctrl(harness, value)
+    if ctrl is not None:
+        await write_ctrl(harness, ctrl)
 
     # Run until the trace is committed up to the lookahead
     limit = harness.cycle + CYCLES_PER_INSTRUCTION * target + 1000
@@ -284,10 +284,13 @@ async def short_trace(dut):
     await harness.drain()
     harness.finish(required())
 
-    # Check that a disabled loop predictor never provided a direction
+    # Check that no disabled part gave a prediction
     figures = bench.figures()
     figures["trace"] = trace.name
-    figures["loop_enable"] = loop
-    if loop == "0" and figures["loop_overrides"]:
+    figures["ctrl"] = ctrl
+    enables = CTRL_RESET if ctrl is None else ctrl
+    if not enables & CTRL_LOOP_EN and figures["loop_overrides"]:
         raise CheckFailure(f"{figures['loop_overrides']} slots took the loop prediction with LOOP_EN clear")
+    if not enables & CTRL_ITP_EN and figures["itp_provided"]:
+        raise CheckFailure(f"{figures['itp_provided']} blocks took the ITP target with ITP_EN clear")
     write_figures(dut, figures)
