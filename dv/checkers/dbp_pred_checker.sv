@@ -438,11 +438,13 @@ module dbp_pred_checker
 
   // Path steps and the snapshot seen by the block
   a_path_s0 :
-  assert property (path_s0_i.taken == guess_s0_i.taken && path_s0_i.target == guess_s0_i.next_pc)
+  assert property (fire_s0_i
+                   |-> path_s0_i.taken == guess_s0_i.taken && path_s0_i.target == guess_s0_i.next_pc)
   else $error("s0 path step differs from the guess");
 
   a_path_s2 :
-  assert property (path_s2_i.taken == s2_i.pred.taken && path_s2_i.target == s2_i.pred.next_pc)
+  assert property (valid_s2_i
+                   |-> path_s2_i.taken == s2_i.pred.taken && path_s2_i.target == s2_i.pred.next_pc)
   else $error("s2 path step differs from the final block");
 
   a_obs_snapshot :
