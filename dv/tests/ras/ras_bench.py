@@ -191,7 +191,9 @@ class RasBench:
     def drive_restore(self, idx, offset, kind, rvc, voided, pc):
         taken = int(kind not in (CFI_NONE, CFI_COND) or self.rng.random() < 0.5)
         value = 1
-        for field, width in ((idx, 6), (offset, 4), (kind, 3), (taken, 1), (rvc, 1), (voided, 1), (pc, 38)):
+        target = self.rng.getrandbits(38)
+        fields = ((idx, 6), (offset, 4), (kind, 3), (taken, 1), (rvc, 1), (voided, 1), (pc, 38), (target, 38))
+        for field, width in fields:
             value = (value << width) | field
         self.dut.ftq_ras_restore_i.value = value
 
