@@ -10,7 +10,7 @@ from model.history import Folds, GlobalHistory, block_bits
 from model.tage import ALT_CTR_USE, BASE, S2_BITS, Tage, TagePred, ctr_weak, slot_outcomes
 
 from tage_streams import Adversary
-from tage_types import EN_TAGE, LOOP_META_BITS, UPDATE_BITS, pack_update
+from tage_types import EN_BITS, EN_TAGE, LOOP_META_BITS, UPDATE_BITS, pack_update
 
 CLOCK_NS = 2
 SWEEP_ROWS = 512
@@ -345,7 +345,7 @@ class TageBench:
         spec = block.spec
         seen_meta = block.seen & ((1 << (S2_BITS - NUM_SLOTS)) - 1)
         # The other enables must not matter here, so they are random
-        enables = self.rng.getrandbits(4) & ~EN_TAGE
+        enables = self.rng.getrandbits(EN_BITS) & ~EN_TAGE
         if block.tage_en:
             enables |= EN_TAGE
         return pack_update(

@@ -44,12 +44,18 @@ def read_int(handle):
     return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
 
-def sample(dut):
-    values = [
-        read_int(handle)
-        for handle in (dut.tage_pred_s2_o, dut.tage_alloc_o, dut.tage_alloc_fail_o, dut.tage_useful_reset_o)
-    ]
-    return values[0], tuple(values[1:])
+def sample_s2(dut):
+    return read_int(dut.tage_pred_s2_o)
+
+
+async def settled_events(dut):
+    """The event pulses under this cycle's inputs, as the next clock edge takes them.
+
+    They are read after the drive because sweep_busy_i gates u2 without a flop,
+    so a pulse read before it is raised is one that the first sweep cycle drops.
+    """
+    await ReadOnly()
+    return tuple(read_int(handle) for handle in (dut.tage_alloc_o, dut.tage_alloc_fail_o, dut.tage_useful_reset_o))
 
 
 async def run(bench, cycles, stop=None):
@@ -58,12 +64,11 @@ async def run(bench, cycles, stop=None):
     for _ in range(cycles):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
-        seen_s2, seen_events = sample(dut)
+        seen_s2 = sample_s2(dut)
         await FallingEdge(dut.clk_i)
         bench.compare_s2(seen_s2)
-        values = bench.step()
-        bench.compare_events(seen_events)
-        drive(dut, values)
+        drive(dut, bench.step())
+        bench.compare_events(await settled_events(dut))
         if stop is not None and stop():
             return
 
@@ -76,11 +81,12 @@ async def sweep(bench):
         await FallingEdge(dut.clk_i)
         dut.sweep_busy_i.value = 1
         dut.sweep_row_i.value = row
-        # The events must stay low through the sweep
-        seen_events = tuple(read_int(handle) for handle in (dut.tage_alloc_o, dut.tage_alloc_fail_o, dut.tage_useful_reset_o))
-        if any(seen_events):
-            raise Mismatch(f"event pulse {seen_events} during the sweep")
         drive(dut, bench.step())
+
+        # Check that the events stay low through the sweep
+        seen_events = await settled_events(dut)
+        if any(seen_events):
+            raise Mismatch(f"event pulse {seen_events} in sweep row {row}")
     await FallingEdge(dut.clk_i)
     dut.sweep_busy_i.value = 0
     dut.sweep_row_i.value = 0
@@ -131,15 +137,14 @@ async def flush(bench):
     for row in range(SWEEP_ROWS):
         await RisingEdge(dut.clk_i)
         await ReadOnly()
-        seen_s2, seen_events = sample(dut)
+        seen_s2 = sample_s2(dut)
         await FallingEdge(dut.clk_i)
         bench.compare_s2(seen_s2)
         bench.pause_commits = row >= 8
         dut.sweep_busy_i.value = 1
         dut.sweep_row_i.value = row
-        values = bench.step()
-        bench.compare_events(seen_events)
-        drive(dut, values)
+        drive(dut, bench.step())
+        bench.compare_events(await settled_events(dut))
     await FallingEdge(dut.clk_i)
     dut.sweep_busy_i.value = 0
     dut.sweep_row_i.value = 0
@@ -147,6 +152,7 @@ async def flush(bench):
     bench.pause_commits = False
     bench.active = True
     drive(dut, bench.step())
+    bench.compare_events(await settled_events(dut))
     bench.cover["flushes"] += 1
     bench.cover["queued_after_flush"] += len(bench.queue)
 

@@ -1,6 +1,7 @@
 """Packed structs of dbp_pkg as seen at the dbp_tage ports."""
 
 from model.defs import CHUNK_HALFWORDS, NUM_SLOTS
+from model.itp import META_BITS as ITP_META_BITS
 from model.tage import META_BITS
 
 PC_WIDTH = 38
@@ -10,14 +11,15 @@ IDX_WIDTH = 6
 WAY_WIDTH = 2
 BIM_CTR_WIDTH = 2
 LOOP_META_BITS = 2 * NUM_SLOTS
-EN_BITS = 4
+EN_BITS = 5
 
 # ctrl_en_t bits
 EN_UBTB = 1 << 0
 EN_TAGE = 1 << 1
 EN_LOOP = 1 << 2
 EN_RAS = 1 << 3
-EN_ALL = EN_UBTB | EN_TAGE | EN_LOOP | EN_RAS
+EN_ITP = 1 << 4
+EN_ALL = EN_UBTB | EN_TAGE | EN_LOOP | EN_RAS | EN_ITP
 
 
 def pack_fields(fields):
@@ -74,7 +76,7 @@ def pack_array(values, width):
 
 def pack_update(valid, idx, cond_mask, taken_cfi, end_offset, start_pc, btb_slots, bim_ctrs, tage_meta, loop_meta,
                 train=1, enables=EN_ALL):
-    """update_t with an ftq_meta_t of start PC, enables, BTB slots, bimodal row, TAGE meta and loop meta."""
+    """update_t with an ftq_meta_t of start PC, enables, BTB slots, bimodal row, TAGE and loop meta, and a zero ITP meta."""
     btb = pack_array([pack_btb_slot(slot) for slot in btb_slots], BTB_SLOT_BITS)
     bim = pack_array(list(bim_ctrs), BIM_CTR_WIDTH)
     return pack_fields(
@@ -91,11 +93,12 @@ def pack_update(valid, idx, cond_mask, taken_cfi, end_offset, start_pc, btb_slot
             (bim, CHUNK_HALFWORDS * BIM_CTR_WIDTH),
             (tage_meta, META_BITS),
             (loop_meta, LOOP_META_BITS),
+            (0, ITP_META_BITS),
         ]
     )
 
 
 UPDATE_BITS = (
     2 + IDX_WIDTH + CHUNK_HALFWORDS + CFI_BITS + OFFSET_WIDTH + PC_WIDTH + EN_BITS
-    + NUM_SLOTS * BTB_SLOT_BITS + CHUNK_HALFWORDS * BIM_CTR_WIDTH + META_BITS + LOOP_META_BITS
+    + NUM_SLOTS * BTB_SLOT_BITS + CHUNK_HALFWORDS * BIM_CTR_WIDTH + META_BITS + LOOP_META_BITS + ITP_META_BITS
 )
