@@ -1323,7 +1323,9 @@ that its line must still hold and the reason that no test can reach it.
 An excluded point that a test reaches fails the target.
 
 The last full run, on the complete design, printed the figures below.
-All 241 tests passed, and all 128 cover points were hit.
+All 344 tests passed, and all 171 cover points were hit. The four
+exclusions are the two checkpoint-offset functions of ``dbp_pkg``, which
+only elaboration evaluates.
 
 .. list-table::
    :header-rows: 1
@@ -1338,29 +1340,35 @@ All 241 tests passed, and all 128 cover points were hit.
      - 199 of 199
      - 66 of 66
    * - ``dbp_ftq``
-     - 153 of 153
-     - 81 of 81
+     - 166 of 166
+     - 86 of 86
    * - ``dbp_hist``
-     - 77 of 77
-     - 32 of 32
+     - 71 of 71
+     - 35 of 35
    * - ``dbp_hist_fold``
      - 57 of 57
      - 8 of 8
    * - ``dbp_hist_window``
      - 1 of 1
      - 2 of 2
+   * - ``dbp_itp``
+     - 69 of 69
+     - 12 of 12
+   * - ``dbp_itp_train``
+     - 119 of 119
+     - 41 of 41
    * - ``dbp_loop``
-     - 137 of 137
-     - 31 of 31
+     - 121 of 121
+     - 26 of 26
    * - ``dbp_loop_train``
      - 150 of 150
      - 43 of 43
    * - ``dbp_pkg``
-     - 26 of 26
-     - 6 of 6
+     - 47 of 47
+     - 11 of 11
    * - ``dbp_pred``
-     - 180 of 180
-     - 53 of 53
+     - 213 of 213
+     - 68 of 68
    * - ``dbp_ram_1r1w``
      - 14 of 14
      - 6 of 6
@@ -1368,7 +1376,7 @@ All 241 tests passed, and all 128 cover points were hit.
      - 210 of 210
      - 113 of 113
    * - ``dbp_regs``
-     - 110 of 110
+     - 115 of 115
      - 51 of 52
    * - ``dbp_rst_sync``
      - 5 of 5
@@ -1380,17 +1388,17 @@ All 241 tests passed, and all 128 cover points were hit.
      - 82 of 82
      - 20 of 20
    * - ``dbp_tage_train``
-     - 219 of 219
+     - 217 of 217
      - 65 of 65
    * - ``dbp_top``
-     - 35 of 35
+     - 39 of 39
      - none
    * - ``dbp_ubtb``
      - 46 of 46
      - 18 of 18
    * - Block
-     - 1,770 of 1,770 (100.0%)
-     - 628 of 629 (99.8%)
+     - 2,010 of 2,010 (100.0%)
+     - 704 of 705 (99.9%)
 
 The one branch never reached is the carry into the high half of a counter
 in ``dbp_regs``, which needs 2^32 events. It is not excluded, and
