@@ -398,7 +398,7 @@ an error. Reserved bits read zero and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x44420100
+     - 0x44420101
      - Block identifier and release
    * - 0x004
      - ``CTRL``
@@ -442,7 +442,7 @@ Counters run from *n* = 0 to 23, so the last mapped address is 0x0FC.
      - Meaning
    * - 7:0
      - ``MINOR``
-     - 0x00
+     - 0x01
      - Minor release number
    * - 15:8
      - ``MAJOR``

@@ -46,7 +46,7 @@ module dbp_regs_checker
   localparam reg_addr_t AddrStatus = 12'h00C;
   localparam reg_addr_t AddrErr = 12'h010;
   localparam reg_addr_t AddrCntFirst = 12'h040;
-  localparam reg_data_t BlockId = 32'h4442_0100;
+  localparam reg_data_t BlockId = 32'h4442_0101;
 
   localparam int unsigned CmdFlushBit = 0;
   localparam int unsigned CmdClearBit = 1;
