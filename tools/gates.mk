@@ -16,8 +16,8 @@ GATE_TEST_PATH := $(abspath dv/tests/top):$(abspath dv):$(abspath dv/tests)
 
 # Module, test, program, cycles and seed of the netlist run, and the
 # counters that its stream must reach
-GATE_TEST_CASE ?= top_regs,counters_model,random:34,3000,706
-GATE_TEST_COUNTED ?= LOOP_OVERRIDES,RAS_UNDERFLOWS
+GATE_TEST_CASE ?= top_regs,counters_model,itp_dispatch,3000,706
+GATE_TEST_COUNTED ?= ITP_PROVIDED,ITP_ALLOCS
 
 .PHONY: gate-test gate-reset
 
