@@ -4,12 +4,16 @@ Desert-BPU is a decoupled branch prediction unit for a wide RV64GC
 application core, written by hand in SystemVerilog. It predicts one 32-byte
 fetch block per cycle with up to two branches per block, runs ahead of
 instruction fetch through a 64-entry fetch target queue, and recovers its
-global history, return stack and loop counts exactly after every redirect.
-The tables learn only at commit.
+global history, path history, return stack and loop counts exactly after
+every redirect. The tables learn only at commit.
 
-This is release 1.0. The `ID` register reads 0x44420100: part 0x4442,
-release 1.0. The whole block is placed and routed on ASAP7 at 575 MHz with
-positive setup and hold slack at the slow and fast corners.
+Release 1.0 is the last release, and the `ID` register still reads
+0x44420100 (part 0x4442, release 1.0). Release 1.0 was placed and routed
+on ASAP7 at 575 MHz with positive setup and hold slack at the slow and fast
+corners. Since then the indirect target predictor has been added and
+verified at the top level. It has been synthesized, but the layout,
+equivalence and gate-level runs of the table below are those of release
+1.0 and have not been repeated with it.
 
 ```
                  +--------------------------------------------------+
@@ -27,13 +31,14 @@ positive setup and hold slack at the slow and fast corners.
                           |            | main BTB 512x4     |<---+
    +---------------+      |            | bimodal 8K         |<---+
    | history: 1024 |<---->|            | TAGE T1..T6        |<---+
-   | bits, 18 folds|      |            +--------------------+    |
+   | bits, 33 folds|      |            | ITP T1..T5         |<---+
+   | path history  |      |            +--------------------+    |
    | checkpoints   |      |            | loop predictor 32  |<---+
    +---------------+      +----------->| return stack 16+64 |<---+
                                        +--------------------+
                  +--------------------------------------------------+
    APB3 <------->|  registers: enables, table flush, status, errors, |
-                 |  19 event counters of 64 bits                    |
+                 |  24 event counters of 64 bits                    |
                  +--------------------------------------------------+
 ```
 
@@ -41,12 +46,19 @@ positive setup and hold slack at the slow and fast corners.
 
 - Micro-BTB of 32 entries that redirects a taken block with no bubble.
 - Main BTB of 2,048 entries (512 sets x 4 ways) on ASAP7 register file
-  macros, with RISC-V call, return and pop-then-push kinds.
+  macros, with RISC-V call, indirect call, return and pop-then-push kinds.
 - TAGE over an 8K-entry bimodal base with six 1K-entry tagged tables
   (history lengths 4 to 640), useful counters, alternate-on-new switch and
   useful-counter reset by a failed-allocation counter. It overrides the
   micro-BTB with two bubbles.
-- 1,024-bit circular global history with 18 folded registers,
+- Indirect target predictor in the style of ITTAGE: the BTB target refined
+  by five tagged tables of 256 entries (history lengths 4 to 640) that also
+  hash a 16-bit path history of taken targets, with useful bits, its own
+  allocation LFSR and failed-allocation counter. It predicts the target of
+  indirect jumps and indirect calls and overrides the micro-BTB with two
+  bubbles.
+- 1,024-bit circular global history with 33 folded registers (18 for TAGE,
+  15 for the indirect target predictor) and the path history,
   checkpointed per queue entry and restored exactly on a redirect.
 - Loop predictor of 32 entries that overrides TAGE for fixed trip counts,
   with checkpointed speculative counts.
@@ -54,9 +66,9 @@ positive setup and hold slack at the slow and fast corners.
   and one speculative slot per queue entry, restored exactly.
 - Fetch target queue of 64 entries with a four-stage commit update
   pipeline.
-- APB3 register unit with enables for the micro-BTB, TAGE, loop predictor
-  and return stack, a table-flush command, sticky errors with the offending
-  index and 19 tear-free 64-bit event counters. The C header
+- APB3 register unit with enables for the micro-BTB, TAGE, loop predictor,
+  return stack and indirect target predictor, a table-flush command, sticky
+  errors with the offending index and 24 tear-free 64-bit event counters. The C header
   `include/dbp_regs.h` gives the register map.
 
 The interfaces and every prediction and training rule are specified in
@@ -92,7 +104,7 @@ block and takes it through placement, clock tree, routing and extraction
 with the stock OpenROAD-flow-scripts for ASAP7, from `syn/config.mk` and
 `syn/dbp.sdc`. `syn/pnr_check.py` then fails on a missing report or
 section, an unparsed line, an unrouted net, a router DRC violation or a
-negative setup or hold slack at either corner. `make eqcheck` proves the
+negative setup or hold slack at either corner. `make equiv` proves the
 routed netlist equal to the RTL, `make gate-test` runs one top-level test on
 the synthesized netlist, and `make gate-reset` starts that netlist from
 unknown values and checks its control outputs through reset.
@@ -111,23 +123,25 @@ requirement's, and a figure below its target fails its test.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
-| Prediction rate | one block per cycle whenever the queue has room | s0 fired in every cycle with room: 3,490 of 3,490 and 7,109 of 7,109 | `make test` (`targets-tight_loop-401`, `targets-random26-402`) |
-| Micro-BTB taken hit | no bubble | 0 bubbles after 5,650 taken hits | `make test` (same cases) |
-| TAGE override | at most two bubbles | 2 bubbles after each of 1,509 overrides | `make test` (same cases) |
-| Redirect to first corrected fetch | at most two cycles | 2 cycles at most over 734 redirects; two cycles after the freeing commit in the full-queue case that the specification states | `make test` (same cases, `queue_full-tight_loop-302`) |
-| Accuracy, TAGE path against gshare | at least 25% fewer conditional mispredictions | 27.3% fewer over all workloads (16.29 against 22.39 per 1,000 instructions), 27.4% on the RISC-V programs, 26.7% on the synthetic streams, 20 blocks in flight | `make accuracy` |
+| Prediction rate | one block per cycle whenever the queue has room | s0 fired in every cycle with room: 3,490 of 3,490, 7,109 of 7,109 and 4,403 of 4,403, all with the ITP enabled | `make test` (`targets-tight_loop-401`, `targets-random26-402`, `targets-itp_dispatch-403`) |
+| Micro-BTB taken hit | no bubble | 0 bubbles after 7,828 taken hits | `make test` (same cases) |
+| TAGE or ITP override | at most two bubbles | 2 bubbles after each of 2,550 overrides, 1,025 of them to an ITP target | `make test` (same cases) |
+| Redirect to first corrected fetch | at most two cycles | 2 cycles at most over 777 redirects; two cycles after the freeing commit in the full-queue case that the specification states | `make test` (same cases, `queue_full-tight_loop-302`) |
+| Accuracy, TAGE path against gshare | at least 25% fewer conditional mispredictions | 28.6% fewer over all 14 workloads (12.52 against 17.53 per 1,000 instructions), 29.0% on the RISC-V programs, 26.7% on the synthetic streams, 20 blocks in flight | `make accuracy` |
+| Indirect targets with the ITP, model | (reported, no target) | 897.20 to 338.23 target mispredictions per 1,000 indirect jumps and calls (62.3% fewer), ITP off (the BTB target alone) against on, over the 114,388 of `dispatch`, `fptr`, `interp`, `switch` and `vcall`, 20 blocks in flight; conditional mispredictions unchanged | `make accuracy` |
 | Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
-| Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 42.5% fewer conditional mispredictions (100.52 against 174.93 per 1,000 conditional branches) over the first 50,000 instructions of each of the 10 workloads, with the loop predictor off; the model in the same harness gives 43.2% | `make accuracy-rtl` |
+| Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 43.2% fewer conditional mispredictions (96.53 against 169.96 per 1,000 conditional branches) over the first 50,000 instructions of each of the 14 workloads, with the loop predictor off; the model in the same harness gives 43.9% | `make accuracy-rtl` |
+| Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
-| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (1,770), 99.8% of branches (628 of 629; the counter carry into bit 32, which is proved instead); all 128 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,010), 99.9% of branches (704 of 705; the counter carry into bit 32, which is proved instead); all 171 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 30 of 30 killed, none waived | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, and 15 planted faults caught | `make formal`, `make formal-planted` |
-| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 105.2 ps of worst setup slack, on the path from a BTB way memory's read-bank select into the loop predictor's s2 lookup register; 194,535 cells including 105 register file macros, 52,542 µm² in all | `make synth` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.4 ps of worst setup slack, on the override path from the s2 block's history snapshot into an ITP folded register; 218,019 cells including 130 register file macros, 61,529 µm² in all. Synthesis trades spare slack for area, and its estimate of a build for speed leaves about 537 ps | `make synth` |
 | Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +192.7 ps, worst hold slack +50.2 ps, after extraction | `make pnr` |
 | Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +357.0 ps, worst hold slack +12.6 ps | `make pnr` |
 | Routing | every net routed, no router DRC violation | 223,998 signal nets, none unrouted, 0 violations | `make pnr` |
 | Layout size | (reported, no target) | 220,592 cells and 105 register file macros (fakeregfile_64x64), 55,264 µm² of cells and macros on a 347 × 347 µm die at 45% utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 191 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make eqcheck` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 191 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
 | Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_regs.counters_model` on `random:34`, seed 706, for 3,000 cycles: passed, with 2,151 blocks, 409 commits, 171 redirects and 132 overrides checked against the model, every counter equal to the model's, and 0 output mismatches against the RTL run beside it | `make gate-test` |
 | Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o` and `apb_pslverr_o` known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep | `make gate-reset` |
 
@@ -143,14 +157,16 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 241 tests: the top level against the reference model
-(38 cases, directed and random on fixed seeds, with backpressure, illegal
+`make test` runs 344 tests: the top level against the reference model
+(44 cases, directed and random on fixed seeds, with backpressure, illegal
 indices, a full queue, back-to-back redirects, reset in mid-traffic, a
 random initial state, enable changes and table flushes under traffic), the
-register and reset tests, the memory read, per-slot event and
-useful-counter reset cases, requests that meet on one entry, row or port,
-cases kept from long runs on new seeds, one RTL accuracy case on a
-committed short trace, the unit testbenches of the fetch target queue and
+indirect target predictor's cases (one for each review finding I1 to I5,
+enable changes under traffic and a useful-bit reset in a burst of
+mispredictions), the register and reset tests, the memory read, per-slot
+event and useful-counter reset cases, requests that meet on one entry, row
+or port, cases kept from long runs on new seeds, RTL accuracy cases on
+committed short traces, the unit testbenches of the fetch target queue and
 TAGE, unit tests of the history manager, loop predictor, return stack and
 memory wrapper, and the model's own tests.
 
@@ -161,8 +177,11 @@ memory wrapper, and the model's own tests.
 | Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
 | Gate-level test runs beside the RTL for 3,000 cycles | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the run is cut from 15,000 cycles. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
+| Swept ITP entries hold tag 0 and target 0 | A block whose ITP tag hash is 0 hits them after reset or a table flush, as the specification says. With confidence 0 such a provider gives the BTB target, but when two swept entries hit, the alternate's target 0 is predicted until training replaces it. |
+| Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
+| Layout, equivalence and gate level not repeated with the ITP | The figures of those rows are from release 1.0. `make synth` has run on the design with the ITP. |
+| ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
-| Mutant rows are 18 control and 12 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
+| Mutant rows are 23 control and 17 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
 | Five assertions fire only in the proofs | The planted faults of the pointer order, reservations and progress properties are caught by the testbench's own checks first, which end the simulation before the bound checker fires. The proofs show that each of these assertions fires. |
-| Duplicated restore registers | `dbp_hist` and `dbp_loop` each register the same redirect fields for the cycle of their checkpoint read. |
 
