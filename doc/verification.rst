@@ -1595,8 +1595,9 @@ check without the lemmas, or a top-level test in the simulator. The
 They keep the assumptions and properties of the proof, so the design
 without a fault passes them at any depth, and a failure can only come from
 the fault.
-The last run caught all 14 faults in about a minute, two rows at a time,
-and row P15, added later, fired alone in the counter proof.
+The last run caught all 19 faults in about 90 seconds, two rows at a
+time. Rows P16 to P18 plant faults in the ITP's allocation and P19 in the
+meta that a commit trains with.
 
 In the simulator, the testbench ends a test at the first check of its
 own that fails. It catches the planted faults of the pointer order, the

@@ -134,8 +134,8 @@ requirement's, and a figure below its target fails its test.
 | Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,010), 99.9% of branches (704 of 705; the counter carry into bit 32, which is proved instead); all 171 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
-| Mutants | 30 one-line faults, every one killed or at most two waived | 30 of 30 killed, none waived | `make mutants` |
-| Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, and 15 planted faults caught | `make formal`, `make formal-planted` |
+| Mutants | 30 one-line faults, every one killed or at most two waived | 40 of 40 killed (the 30 rows of release 1.0 and 10 drawn on the indirect target predictor and the lines changed for it), none waived | `make mutants` |
+| Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, the ITP's allocation rule and each commit training with its own entry's meta among them, and 19 planted faults caught | `make formal`, `make formal-planted` |
 | Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.4 ps of worst setup slack, on the override path from the s2 block's history snapshot into an ITP folded register; 218,019 cells including 130 register file macros, 61,529 µm² in all. Synthesis trades spare slack for area, and its estimate of a build for speed leaves about 537 ps | `make synth` |
 | Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +192.7 ps, worst hold slack +50.2 ps, after extraction | `make pnr` |
 | Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +357.0 ps, worst hold slack +12.6 ps | `make pnr` |
