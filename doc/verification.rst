@@ -1608,8 +1608,9 @@ Netlist checks
 --------------
 
 The release steps check the netlists as well as the RTL. ``make gate-test``
-runs ``top_regs.counters_model`` (program ``random:34``, seed 706) for
-3,000 cycles on the synthesized netlist with the ASAP7 cell models and no
+runs ``top_regs.counters_model`` (program ``itp_dispatch``, seed 706) for
+3,000 cycles, so that indirect blocks run through the indirect target
+predictor, on the synthesized netlist with the ASAP7 cell models and no
 delays, in the team's simulator with unknown values. The netlist has none of
 the observation points on ``trace``, so the RTL runs beside it on the same
 inputs and supplies them. Every port that the bench checks against the

@@ -7,13 +7,11 @@ instruction fetch through a 64-entry fetch target queue, and recovers its
 global history, path history, return stack and loop counts exactly after
 every redirect. The tables learn only at commit.
 
-Release 1.0 is the last release, and the `ID` register still reads
-0x44420100 (part 0x4442, release 1.0). Release 1.0 was placed and routed
-on ASAP7 at 575 MHz with positive setup and hold slack at the slow and fast
-corners. Since then the indirect target predictor has been added and
-verified at the top level. It has been synthesized, but the layout,
-equivalence and gate-level runs of the table below are those of release
-1.0 and have not been repeated with it.
+This is release 1.1, which adds an indirect target predictor. The `ID`
+register reads 0x44420101: part 0x4442, release 1.1. The whole block is
+placed and routed on ASAP7 at 575 MHz with positive setup and hold slack at
+the slow and fast corners, and the routed netlist is proved equal to the
+RTL.
 
 ```
                  +--------------------------------------------------+
@@ -136,14 +134,14 @@ requirement's, and a figure below its target fails its test.
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,010), 99.9% of branches (704 of 705; the counter carry into bit 32, which is proved instead); all 171 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 40 of 40 killed (the 30 rows of release 1.0 and 10 drawn on the indirect target predictor and the lines changed for it), none waived | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, the ITP's allocation rule and each commit training with its own entry's meta among them, and 19 planted faults caught | `make formal`, `make formal-planted` |
-| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.4 ps of worst setup slack, on the override path from the s2 block's history snapshot into an ITP folded register; 218,019 cells including 130 register file macros, 61,529 µm² in all. Synthesis trades spare slack for area, and its estimate of a build for speed leaves about 537 ps | `make synth` |
-| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +192.7 ps, worst hold slack +50.2 ps, after extraction | `make pnr` |
-| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +357.0 ps, worst hold slack +12.6 ps | `make pnr` |
-| Routing | every net routed, no router DRC violation | 223,998 signal nets, none unrouted, 0 violations | `make pnr` |
-| Layout size | (reported, no target) | 220,592 cells and 105 register file macros (fakeregfile_64x64), 55,264 µm² of cells and macros on a 347 × 347 µm die at 45% utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 191 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
-| Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_regs.counters_model` on `random:34`, seed 706, for 3,000 cycles: passed, with 2,151 blocks, 409 commits, 171 redirects and 132 overrides checked against the model, every counter equal to the model's, and 0 output mismatches against the RTL run beside it | `make gate-test` |
-| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o` and `apb_pslverr_o` known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep | `make gate-reset` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 2.45 ps of worst setup slack, on the path from the loop training's u2 valid into the loop predictor's speculative counts; 217,918 cells including 130 register file macros, 61,533 µm² in all. Synthesis trades spare slack for area, and its estimate of a build for speed leaves about 537 ps | `make synth` |
+| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +133.9 ps (redirect index port into the queue's flush index), worst hold slack +39.0 ps, after extraction | `make pnr` |
+| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +333.6 ps, worst hold slack +10.6 ps | `make pnr` |
+| Routing | every net routed, no router DRC violation | 254,541 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
+| Layout size | (reported, no target) | 250,206 cells and 130 register file macros (fakeregfile_64x64), 64,807 µm² of cells and macros on a 375.6 × 375.6 µm die at 45% utilization | `make pnr` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 130 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
+| Gate-level test | the synthesized netlist passes one top-level test against the reference model, with indirect blocks through the ITP | `top_regs.counters_model` on `itp_dispatch`, seed 706, for 3,000 cycles: passed, with 1,845 blocks, 929 commits, 48 redirects and 383 overrides checked against the model, every one of the 24 counters equal to the model's (394 ITP-provided blocks, 24 ITP allocations), and 0 output mismatches against the RTL run beside it | `make gate-test` |
+| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o` and `apb_pslverr_o` known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
 for bit in every top-level test. `make accuracy-rtl` runs the RTL with its
@@ -179,7 +177,8 @@ memory wrapper, and the model's own tests.
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Swept ITP entries hold tag 0 and target 0 | A block whose ITP tag hash is 0 hits them after reset or a table flush, as the specification says. With confidence 0 such a provider gives the BTB target, but when two swept entries hit, the alternate's target 0 is predicted until training replaces it. |
 | Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
-| Layout, equivalence and gate level not repeated with the ITP | The figures of those rows are from release 1.0. `make synth` has run on the design with the ITP. |
+| Synthesis estimate close to the clock | The layout estimate of `make synth` leaves 2.45 ps (105.2 ps in release 1.0), because synthesis trades spare slack for area; a build for speed would leave about 537 ps, and the routed layout has 133.9 ps. A small RTL change can turn the estimate negative. |
+| Power grid via warnings near the macros | The router logs 93 warnings that no via was inserted between M4 and M5 and about 96 removed vias around the macros. `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
 | Mutant rows are 23 control and 17 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
