@@ -834,7 +834,66 @@ unchanged.
 and prints, every 20,000 commits (``--sample-every``), the share of
 nonzero useful counters in each TAGE table and of set useful bits in
 each ITP table, then the allocations per table and the useful resets of
-both predictors. It sets no target.
+both predictors. It sets no target. Its last run over the long traces
+(6.9 million instructions, 79 samples) printed the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Mean share in use
+     - Highest share
+     - Allocations per 1,000 instructions
+   * - TAGE T1
+     - 2.7%
+     - 7.5%
+     - 0.20
+   * - TAGE T2
+     - 9.9%
+     - 36.1%
+     - 0.95
+   * - TAGE T3
+     - 9.7%
+     - 41.3%
+     - 3.86
+   * - TAGE T4
+     - 3.1%
+     - 27.7%
+     - 4.84
+   * - TAGE T5
+     - 0.8%
+     - 11.5%
+     - 2.16
+   * - TAGE T6
+     - 0.2%
+     - 2.4%
+     - 0.49
+   * - ITP T1
+     - 0.9%
+     - 5.5%
+     - 0.01
+   * - ITP T2
+     - 7.4%
+     - 74.2%
+     - 0.27
+   * - ITP T3
+     - 3.5%
+     - 24.2%
+     - 0.94
+   * - ITP T4
+     - 4.7%
+     - 40.2%
+     - 1.18
+   * - ITP T5
+     - 1.0%
+     - 14.1%
+     - 1.96
+
+Useful counters and bits do rise in every table, so no training rule
+keeps them at zero. TAGE made 86,455 allocations with 6 failures and the
+ITP 30,073 with 87, so neither failed-allocation counter came near 255
+and neither useful reset fired on these workloads. The reset paths are
+reached only by the directed ``useful_reset`` cases.
 
 In ``make test``, ``test_top_accuracy`` runs the nested-loop stream through
 the top-level testbench and reports its conditional mispredictions per
