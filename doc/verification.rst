@@ -39,8 +39,8 @@ wrapper, with ``--assert`` and ``--x-initial unique``, and is rebuilt only
 when a source file or an option changes. The build keeps the design hidden
 from VPI, so the bench can only see the wrapper's ports. The other workers
 wait while the first one builds, so the build uses every core. On eight
-cores the build takes about half a minute, and with two workers the 38
-cases take about four minutes more. Each case runs in its own folder under
+cores the build takes about half a minute, and with four workers the 189
+tests of ``dv/tests/test_top*.py`` take about seven minutes more. Each case runs in its own folder under
 ``build/vtop/runs``. Set ``TOP_DEBUG=1`` to log the transfers and
 observation events of every cycle.
 
