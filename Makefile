@@ -88,4 +88,3 @@ clean:
 include tools/tools.mk
 include tools/pnr.mk
 include tools/gates.mk
-include tools/eqcheck.mk

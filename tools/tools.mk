@@ -65,3 +65,5 @@ formal-sim:
 	  grep -o 'Scope: [^ ]*' $$run/sim.log | sed 's/^Scope: //' | sort -u > $$run/failed_checks.txt; \
 	  $(PYTHON) dv/formal/sim_check.py $$run || status=1; \
 	done; exit $$status
+
+include tools/eqcheck.mk
