@@ -290,3 +290,179 @@ to the ASAP7 ``fakeregfile_64x64`` macros, which have one read and one write
 port and a bit write mask. A read and a write of one row in the same cycle
 return the old row. The project's own simulation models of the macros are
 in ``dv/macros``.
+
+Instruction prefetch
+--------------------
+
+Two units sit beside the FTQ. ``dbp_pf`` (the prefetch scan) walks the final
+entries that fetch has not yet requested and probes their lines, and
+``dbp_mq`` (the miss queue) turns missing lines and the instruction cache's
+demand misses into L2 requests and passes the fills on to the cache. Both
+are built from flops only and add no memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - File
+     - Contents
+   * - Prefetch scan
+     - ``dbp_pf.sv``
+     - Prefetch pointer and clamps, scan register, recent-line filter,
+       probe pipeline, probe response decode
+   * - Miss queue
+     - ``dbp_mq.sv``
+     - 16 entries with their age matrix, compare and write stages, budget,
+       L2 request register, skid buffer, refill and invalidation control
+
+Scan pipeline
+~~~~~~~~~~~~~
+
+The FTQ hands the scan its fetch pointer and the final pointer
+(``ftq_scan_ptrs_t``), both from flops. The final pointer is the BPU pointer
+less the blocks in s1 and s2, so the scan never sees a block that an override
+can still change. The scan clamps its pointer with two 7-bit subtractions from
+the fetch pointer and sends the clamped value as the read index
+(``pf_ftq_rd_idx_o``).
+
+The read port is one more 64-to-1 mux on the FTQ's fetch-field flops. It
+selects the start PC, end offset, taken bit and ``end_wide`` bit (44 bits) of
+the indexed entry into a register, so ``ftq_pf_rd_entry_i`` holds the entry
+named by the index of the previous cycle. The mux taps the flops' outputs
+and adds only load to them. ``end_wide`` is a new fetch-field bit. s2 writes
+it with the final block (taken, and the taken slot's BTB ``rvc`` bit clear),
+a redirect writes it from its own ``taken`` and ``rvc``, and s1 writes 0. It
+is selected by the same direction select that picks the end offset, which
+adds one bit to the queue write and nothing to the override compare or the
+PC register load.
+
+The scan register holds one entry and a done bit per line. Line B is line A
+plus one, a 33-bit incrementer, which is a prefix of AND gates and far
+shorter than an adder. The current line is compared with the 8 lines of the
+filter, a ring of 33-bit flops, and the probe valid is formed from that
+result, the scan register's valid, ``PF_EN`` and the queue's room term. Every
+input of that path is a flop.
+
+A two-stage shift register follows each probe taken, with its FTQ index. Its
+first stage gives ``pf_mq_inflight`` and its second ``pf_mq_due``, so the
+queue's budget reads flops only. In the cycle a response arrives, the scan
+decodes the outcome and passes a missing line straight to the queue's compare
+stage with the index from the second stage.
+
+Compare and write stages
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A new line is compared in one cycle and written in the next. The compare
+stage takes the line from ``ic_bpu_miss_i`` or from the probe response,
+compares it with the 16 entry lines and the write stage's line (17 equality
+compares of 50 bits), masks the matches with the per-entry flags that decide
+a drop or a merge, and registers the decision: open or merge, the target
+entry, the line, the demand flag and the FTQ index. The lowest free entry
+other than the write stage's own is found from the entries' state flops in
+parallel with the compares, so it adds no depth to the input path. The write
+stage writes the entry from that register in the next cycle. Neither the
+entry flops nor the issue select sees a compare result in the cycle it is
+formed.
+
+Because the write stage's line is compared too, two lines that arrive back to
+back never open two entries. The write stage's merge also holds the skid
+buffer's head when the head belongs to the merged entry, so that the demand
+flag is set before the line's last beat can leave.
+
+Entries and issue
+~~~~~~~~~~~~~~~~~
+
+Each entry holds a 3-bit state (``FREE``, ``WAIT``, ``ISSUED``, ``FILL1``,
+``FILLED``, ``RETIRING``), the 50-bit line, the 6-bit FTQ index, the demand,
+prefetch, stale and error flags, a 2-bit retiring count and a row of the age
+matrix. An entry's row has bit *j* set when entry *j* was opened earlier. The
+write stage sets the new entry's row from the state flops (every live entry is
+older) and clears the new entry's column in every other row, so the rows need
+no update on merges or on a reissue, and a reissued entry keeps its age.
+
+The request register loads when it is empty or its request is taken. The
+eligible set is every ``WAIT`` entry not freed in the cycle, narrowed to those
+with the demand flag when there are any. The oldest eligible entry is the one
+whose row has no eligible bit set, an AND over 15 terms per entry. Its line
+and number pass through a one-hot 16-to-1 mux into the register. The only
+input in the select is the invalidation taken in the cycle, which removes the
+prefetch entries from the eligible set at one gate.
+
+The redirect release (``ftq_release_t``) is registered in the FTQ and arrives
+a cycle after the redirect, so each entry's range check, a 6-bit subtraction
+and a 7-bit compare, sits off the redirect path. The FTQ forms the release
+from the void pointer that the redirect already computes, which adds one flop
+load to that net.
+
+Skid buffer and refill
+~~~~~~~~~~~~~~~~~~~~~~
+
+The skid buffer is a two-entry FIFO of fill beats (ID, beat number, data,
+``last`` and ``error``, 263 bits each). The L2 fill ready is the inverse of
+its full flag, so the buffer takes a beat in every cycle in which one leaves,
+and a beat reaches the refill port in the cycle after it is taken. The refill
+payload adds the head entry's line and demand flag through a 16-to-1 mux on
+the head's ID. The refill valid and the invalidation ready are formed from the
+head, the entry's stale flag, the write stage's merge target, a flop that
+holds the invalidation valid of the previous cycle, and a flag that is set
+when the cache takes a beat 0 and cleared when it takes the last beat.
+
+Budget
+~~~~~~
+
+The demand ready and the scan's room compare one count with 1 and with 3: the
+number of free entries, less the write stage's open and the probes in
+flight. The count is a 16-bit population count of the free flags and a
+subtraction of at most 3, all from flops. Keeping ``MqDemandReserve`` (2)
+entries back from the scan means that prefetches cannot hold off the cache's
+own misses, and counting the probes in flight means a probe response never
+needs an entry that is not there. The flop that records a demand miss held
+waiting stops new probes, so the compare stage is free for the demand miss
+once the responses already due have passed.
+
+Size and timing
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Flops
+   * - Miss queue entries (line, index, state, flags, retiring count)
+     - 1,040
+   * - Age matrix
+     - 256
+   * - Skid buffer
+     - 528
+   * - Compare and write stages, request register
+     - 120
+   * - Scan register, pointer, filter and probe pipeline
+     - 340
+   * - FTQ read register
+     - 44
+   * - Other control and event flags
+     - 40
+   * - Total
+     - about 2,400
+
+The prefetcher must not lengthen the three loops that set the clock (see
+`Prediction pipeline`_ and `Redirect path`_), and every one of its own paths
+must close at 1.739 ns at the slow corner. It touches those loops only through
+flop outputs: the scan pointers, the read port's mux, ``end_wide`` and the
+release are loads or registered copies, and nothing the prefetcher computes
+feeds the PC register, the history or a memory address. Its longest paths
+are these:
+
+* The read port, a 64-to-1 mux of 44 bits behind the 7-bit clamp, ends in a
+  register. It is about six mux levels after two short subtractions.
+* The compare stage runs from an input port through 50-bit equality (about
+  six gate levels), the drop and merge masks and a 17-way select into the
+  write-stage register. The lowest-free search runs beside it from flops.
+  The entries themselves are written a cycle later from that register, which
+  is why the compares have their own cycle.
+* The probe valid runs from flops through the incrementer, the line select,
+  eight 33-bit compares and the room term to the port, and the demand ready
+  from the population count to the port. Both leave most of the cycle for
+  the output delay.
+* The issue select runs from flops through the age-matrix AND terms and a
+  16-to-1 mux of 54 bits into the request register.

@@ -18,7 +18,7 @@
 
 /* Reset values */
 #define DBP_ID_VALUE      0x44420101u
-#define DBP_CTRL_RESET    0x0000001Fu
+#define DBP_CTRL_RESET    0x0000003Fu
 #define DBP_STATUS_RESET  0x00000001u
 
 /* ID */
@@ -40,6 +40,8 @@
 #define DBP_CTRL_RAS_EN_MASK   (1u << DBP_CTRL_RAS_EN_SHIFT)
 #define DBP_CTRL_ITP_EN_SHIFT  4u
 #define DBP_CTRL_ITP_EN_MASK   (1u << DBP_CTRL_ITP_EN_SHIFT)
+#define DBP_CTRL_PF_EN_SHIFT   5u
+#define DBP_CTRL_PF_EN_MASK    (1u << DBP_CTRL_PF_EN_SHIFT)
 #define DBP_CTRL_FREEZE_SHIFT  8u
 #define DBP_CTRL_FREEZE_MASK   (1u << DBP_CTRL_FREEZE_SHIFT)
 
@@ -60,30 +62,44 @@
 #define DBP_ERR_REDIRECT_MASK      (1u << DBP_ERR_REDIRECT_SHIFT)
 #define DBP_ERR_COMMIT_SHIFT       1u
 #define DBP_ERR_COMMIT_MASK        (1u << DBP_ERR_COMMIT_SHIFT)
+#define DBP_ERR_FILL_SHIFT         2u
+#define DBP_ERR_FILL_MASK          (1u << DBP_ERR_FILL_SHIFT)
 #define DBP_ERR_REDIRECT_IDX_SHIFT 8u
 #define DBP_ERR_REDIRECT_IDX_MASK  (0x3Fu << DBP_ERR_REDIRECT_IDX_SHIFT)
 #define DBP_ERR_COMMIT_IDX_SHIFT   16u
 #define DBP_ERR_COMMIT_IDX_MASK    (0x3Fu << DBP_ERR_COMMIT_IDX_SHIFT)
+#define DBP_ERR_FILL_ID_SHIFT      24u
+#define DBP_ERR_FILL_ID_MASK       (0xFu << DBP_ERR_FILL_ID_SHIFT)
 
 /* Counter numbers */
-#define DBP_CNT_BLOCKS            0u
-#define DBP_CNT_OVERRIDES         1u
-#define DBP_CNT_REDIRECTS(kind)   ((unsigned)(kind) == 7u ? 19u : 2u + (unsigned)(kind))
-#define DBP_CNT_COMMITS           9u
-#define DBP_CNT_BTB_ALLOCS        10u
-#define DBP_CNT_TAGE_ALLOCS       11u
-#define DBP_CNT_TAGE_ALLOC_FAILS  12u
-#define DBP_CNT_USEFUL_RESETS     13u
-#define DBP_CNT_LOOP_OVERRIDES    14u
-#define DBP_CNT_LOOP_ALLOCS       15u
-#define DBP_CNT_RAS_UNDERFLOWS    16u
-#define DBP_CNT_REDIRECT_ERRORS   17u
-#define DBP_CNT_COMMIT_ERRORS     18u
-#define DBP_CNT_ITP_PROVIDED      20u
-#define DBP_CNT_ITP_ALLOCS        21u
-#define DBP_CNT_ITP_ALLOC_FAILS   22u
-#define DBP_CNT_ITP_USEFUL_RESETS 23u
-#define DBP_CNT_COUNT             24u
+#define DBP_CNT_BLOCKS               0u
+#define DBP_CNT_OVERRIDES            1u
+#define DBP_CNT_REDIRECTS(kind)      ((unsigned)(kind) == 7u ? 19u : 2u + (unsigned)(kind))
+#define DBP_CNT_COMMITS              9u
+#define DBP_CNT_BTB_ALLOCS           10u
+#define DBP_CNT_TAGE_ALLOCS          11u
+#define DBP_CNT_TAGE_ALLOC_FAILS     12u
+#define DBP_CNT_USEFUL_RESETS        13u
+#define DBP_CNT_LOOP_OVERRIDES       14u
+#define DBP_CNT_LOOP_ALLOCS          15u
+#define DBP_CNT_RAS_UNDERFLOWS       16u
+#define DBP_CNT_REDIRECT_ERRORS      17u
+#define DBP_CNT_COMMIT_ERRORS        18u
+#define DBP_CNT_ITP_PROVIDED         20u
+#define DBP_CNT_ITP_ALLOCS           21u
+#define DBP_CNT_ITP_ALLOC_FAILS      22u
+#define DBP_CNT_ITP_USEFUL_RESETS    23u
+#define DBP_CNT_PF_PROBES            24u
+#define DBP_CNT_PF_PRESENT           25u
+#define DBP_CNT_PF_NO_XLATE          26u
+#define DBP_CNT_PF_ISSUED            27u
+#define DBP_CNT_PF_FLUSHED           28u
+#define DBP_CNT_DEMAND_MISSES        29u
+#define DBP_CNT_DEMAND_LATE          30u
+#define DBP_CNT_FILL_ERRORS          31u
+#define DBP_CNT_STALE_DROPS          32u
+#define DBP_CNT_FILL_PROTOCOL_ERRORS 33u
+#define DBP_CNT_COUNT                34u
 
 /* Redirect kinds, as counted by DBP_CNT_REDIRECTS */
 #define DBP_KIND_NONE     0u
