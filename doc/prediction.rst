@@ -369,10 +369,11 @@ and L(5) = 640. Returns and pop-then-push keep the return stack.
      - 640
      - 13
 
-Each table has 256 rows of one entry: a tag, a 38-bit target and a 2-bit
-confidence (0 to 3). Every entry also has a useful bit, held in flops. The
-initialization sweep writes tag 0, target 0 and confidence 0 to every
-entry and clears every useful bit.
+Each table has 256 rows of one entry: a valid bit, a tag, a 38-bit target
+and a 2-bit confidence (0 to 3). Every entry also has a useful bit, held in
+flops. The initialization sweep writes valid 0, tag 0, target 0 and
+confidence 0 to every entry and clears every useful bit. Every training
+write sets the valid bit.
 
 Path history
 ~~~~~~~~~~~~
@@ -413,7 +414,9 @@ ITP lookup
 ~~~~~~~~~~
 
 The tables are read in s0 with the indices of the block. Table *i* hits
-when its entry's tag equals tag\ :sub:`i`. The *provider* is the hitting
+when its entry is valid and its tag equals tag\ :sub:`i`. An entry that
+training has never written since the last sweep therefore never becomes a
+provider or an alternate, whatever its tag. The *provider* is the hitting
 table with the longest history and the *alternate* the next longest
 hitting table. The ITP gives a target when a provider exists and either
 its confidence is above 0 or an alternate exists:

@@ -20,8 +20,8 @@ module dbp_itp
 
   localparam int unsigned PathHalf = PathWidth / 2;
   localparam int unsigned TagLsb = 18;
-  localparam int unsigned TargetLsb = ItpConfWidth;
-  localparam int unsigned TagFieldLsb = PcWidth + ItpConfWidth;
+  localparam int unsigned ConfLsb = 1;
+  localparam int unsigned TargetLsb = ConfLsb + ItpConfWidth;
 
   typedef logic [ItpTables-1:0] table_mask_t;
 
@@ -81,13 +81,15 @@ module dbp_itp
 
   for (genvar t = 0; t < ItpTables; t++) begin : g_table
     localparam int unsigned TagWidth = itp_tag_width(t);
-    localparam int unsigned EntryWidth = TagWidth + PcWidth + ItpConfWidth;
+    localparam int unsigned TagFieldLsb = TargetLsb + PcWidth;
+    localparam int unsigned EntryWidth = TagFieldLsb + TagWidth;
 
     path_t path_masked;
     path_t path_swapped;
     logic [TagWidth-1:0] tag_s0_bits;
     logic [EntryWidth-1:0] ram_rd_data;
     logic [TagWidth-1:0] entry_tag;
+    logic entry_valid;
     logic ram_wr_en;
     itp_idx_t ram_wr_addr;
     logic [EntryWidth-1:0] ram_wr_data;
@@ -124,11 +126,13 @@ module dbp_itp
         .wr_mask_i('1)
     );
 
-    // Split the entry and compare its tag
+    // Split the entry and compare its tag. The sweep clears the valid bit, so
+    // an entry that training never wrote cannot hit.
     assign entry_tag = ram_rd_data[TagFieldLsb+:TagWidth];
     assign target_s1[t] = ram_rd_data[TargetLsb+:PcWidth];
-    assign conf_s1[t] = ram_rd_data[ItpConfWidth-1:0];
-    assign hit_s1[t] = (entry_tag == tag_s1_q[t][TagWidth-1:0]);
+    assign conf_s1[t] = ram_rd_data[ConfLsb+:ItpConfWidth];
+    assign entry_valid = ram_rd_data[0];
+    assign hit_s1[t] = entry_valid && (entry_tag == tag_s1_q[t][TagWidth-1:0]);
     assign conf_set_s1[t] = |conf_s1[t];
 
     // Clear every row during the sweep, else take the u3 write
@@ -141,7 +145,10 @@ module dbp_itp
         ram_wr_en = ram_u3_wr_en[t];
         ram_wr_addr = ram_u3_row[t];
         ram_wr_data = {
-          ram_u3_entry[t].tag[TagWidth-1:0], ram_u3_entry[t].target, ram_u3_entry[t].conf
+          ram_u3_entry[t].tag[TagWidth-1:0],
+          ram_u3_entry[t].target,
+          ram_u3_entry[t].conf,
+          ram_u3_entry[t].valid
         };
       end
     end

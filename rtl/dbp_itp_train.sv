@@ -267,6 +267,7 @@ module dbp_itp_train
     for (int unsigned t = 0; t < ItpTables; t++) begin
       ram_write_u2.wr_en[t] = plan_u2_q.provider[t] || alloc_u2[t];
       ram_write_u2.entry[t].tag = plan_u2_q.tag[t];
+      ram_write_u2.entry[t].valid = 1'b1;
       if (alloc_u2[t]) begin
         ram_write_u2.entry[t].target = plan_u2_q.target;
         ram_write_u2.entry[t].conf   = '0;

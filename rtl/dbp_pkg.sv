@@ -264,11 +264,13 @@ package dbp_pkg;
     tage_meta_t meta;
   } tage_s2_t;
 
-  // ITP entry as written by training, tag bits above the table's width zero
+  // ITP entry as written by training, tag bits above the table's width zero.
+  // The sweep clears valid, and only a valid entry can hit.
   typedef struct packed {
     itp_tag_t tag;
     pc_t target;
     itp_conf_t conf;
+    logic valid;
   } itp_entry_t;
 
   // ITP training meta. With no provider the provider target is zero, and

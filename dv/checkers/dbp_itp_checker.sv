@@ -33,11 +33,13 @@ module dbp_itp_checker
   itp_tag_t [ItpTables-1:0] expect_tag_s1_q;
   table_mask_t expect_provider_s1;
   table_mask_t expect_alt_s1;
+  table_mask_t swept_match_s1;
   itp_entry_t [ItpTables-1:0] entry_s2_q;
   table_mask_t entry_hit_s2;
   table_mask_t longer_s2;
   table_mask_t between_s2;
   itp_entry_t provider_entry_s2;
+  logic alt_valid_s2;
   itp_tag_t alt_tag_s2;
   pc_t alt_target_s2;
   logic read_s1_q;
@@ -111,10 +113,11 @@ module dbp_itp_checker
   // Classify each table against the s2 meta
   always_comb begin
     provider_entry_s2 = '0;
+    alt_valid_s2 = 1'b0;
     alt_tag_s2 = '0;
     alt_target_s2 = '0;
     for (int unsigned t = 0; t < ItpTables; t++) begin
-      entry_hit_s2[t] = entry_s2_q[t].tag == pred_s2_i.meta.tag[t];
+      entry_hit_s2[t] = entry_s2_q[t].valid && entry_s2_q[t].tag == pred_s2_i.meta.tag[t];
       longer_s2[t] = itp_prov_t'(t + 1) > pred_s2_i.meta.provider;
       between_s2[t] = itp_prov_t'(t + 1) > pred_s2_i.meta.alt
                       && itp_prov_t'(t + 1) < pred_s2_i.meta.provider;
@@ -122,6 +125,7 @@ module dbp_itp_checker
         provider_entry_s2 = entry_s2_q[t];
       end
       if (itp_prov_t'(t + 1) == pred_s2_i.meta.alt) begin
+        alt_valid_s2 = entry_s2_q[t].valid;
         alt_tag_s2 = entry_s2_q[t].tag;
         alt_target_s2 = entry_s2_q[t].target;
       end
@@ -177,9 +181,13 @@ module dbp_itp_checker
     assert property (read_s0_i |-> ram_rd_addr_i[t] == expect_idx_s0[t])
     else $error("ITP T%0d read row differs from the hash of the s0 PC and histories", t + 1);
 
+    assign swept_match_s1[t] = !ram_rd_entry_i[t].valid
+                             && ram_rd_entry_i[t].tag == expect_tag_s1_q[t];
+
     a_hit_compare :
-    assert property (read_s1_q |-> hit_s1_i[t] == (ram_rd_entry_i[t].tag == expect_tag_s1_q[t]))
-    else $error("ITP T%0d hit differs from the tag compare", t + 1);
+    assert property (read_s1_q |-> hit_s1_i[t] == (ram_rd_entry_i[t].valid
+                     && ram_rd_entry_i[t].tag == expect_tag_s1_q[t]))
+    else $error("ITP T%0d hit differs from the valid bit and tag compare", t + 1);
 
     a_index_hash :
     assert property (past_valid && read_s2_q |-> pred_s2_i.meta.idx[t] == $past(
@@ -255,15 +263,15 @@ module dbp_itp_checker
   else $error("ITP target is neither the confident provider's nor the alternate's");
 
   a_provider_read :
-  assert property (read_s2_q && pred_s2_i.meta.provider != '0 |->
-                   provider_entry_s2.tag == pred_s2_i.meta.tag[pred_s2_i.meta.provider-1]
+  assert property (read_s2_q && pred_s2_i.meta.provider != '0 |-> provider_entry_s2.valid
+                   && provider_entry_s2.tag == pred_s2_i.meta.tag[pred_s2_i.meta.provider-1]
                    && pred_s2_i.meta.provider_conf == provider_entry_s2.conf
                    && pred_s2_i.meta.provider_target == provider_entry_s2.target)
   else $error("ITP provider meta differs from the entry read");
 
   a_alt_read :
-  assert property (read_s2_q && pred_s2_i.meta.alt != '0 |->
-                   alt_tag_s2 == pred_s2_i.meta.tag[pred_s2_i.meta.alt-1]
+  assert property (read_s2_q && pred_s2_i.meta.alt != '0 |-> alt_valid_s2
+                   && alt_tag_s2 == pred_s2_i.meta.tag[pred_s2_i.meta.alt-1]
                    && pred_s2_i.meta.alt_target == alt_target_s2)
   else $error("ITP alternate meta differs from the entry read");
 
@@ -293,6 +301,10 @@ module dbp_itp_checker
                      && ram_wr_entry_i[t] == train_entry_u3_i[t])))
     else $error("ITP T%0d memory write differs from the u3 write of training", t + 1);
 
+    a_train_valid :
+    assert property (!sweep_busy_i && train_wr_en_u3_i[t] |-> train_entry_u3_i[t].valid)
+    else $error("ITP T%0d u3 entry written with its valid bit clear", t + 1);
+
     a_train_tag_width :
     assert property (!sweep_busy_i && train_wr_en_u3_i[t] |->
                      (train_entry_u3_i[t].tag & ~TagMask) == '0)
@@ -307,6 +319,9 @@ module dbp_itp_checker
 
   c_all_hit :
   cover property (read_s1_q && hit_s1_i == '1);
+
+  c_swept_match_two :
+  cover property (read_s1_q && $countones(swept_match_s1) >= 2);
 
 endmodule
 

@@ -105,10 +105,12 @@ module dbp_itp_train_checker
         expect_u1.alloc_entry[t].tag[b] = meta.tag[t][b];
       end
       expect_u1.alloc_entry[t].target = actual;
+      expect_u1.alloc_entry[t].valid  = 1'b1;
     end
 
     // Build the provider entry from its table's tag and the confidence rule
     expect_u1.provider_entry = '0;
+    expect_u1.provider_entry.valid = 1'b1;
     for (int unsigned t = 0; t < ItpTables; t++) begin
       if (int'(meta.provider) == int'(t) + 1) begin
         expect_u1.provider_entry.tag = expect_u1.alloc_entry[t].tag;

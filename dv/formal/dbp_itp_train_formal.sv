@@ -79,6 +79,10 @@ module dbp_itp_train_formal
     assert property (@(posedge clk_i)
         !rst_ni || !u_train.valid_u2_q || u_train.useful_u2_q[t] == useful_now);
 
+    // Every training write marks its entry as written
+    a_write_valid :
+    assert property (@(posedge clk_i) !ram_wr_en[t] || ram_entry[t].valid);
+
     c_alloc :
     cover property (@(posedge clk_i) rst_ni && alloc);
   end

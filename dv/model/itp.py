@@ -21,7 +21,7 @@ NO_TABLE = 0
 LONGEST = ITP_TABLES
 
 PROV_BITS = 3
-ENTRY_BITS = ITP_TAG_MAX + PC_WIDTH + CONF_BITS
+ENTRY_BITS = ITP_TAG_MAX + PC_WIDTH + CONF_BITS + 1
 META_BITS = ITP_TABLES * (ITP_IDX_WIDTH + ITP_TAG_MAX) + 2 * PROV_BITS + CONF_BITS + 2 * PC_WIDTH
 S2_BITS = 1 + PC_WIDTH + META_BITS
 
@@ -63,24 +63,34 @@ def itp_tag(table, pc, folds, path):
 
 @dataclass(frozen=True)
 class ItpEntry:
+    """One table entry. Training writes valid entries, and the sweep leaves invalid ones that never hit."""
+
     tag: int = 0
     target: int = 0
     conf: int = 0
+    valid: bool = True
+
+    def hits(self, tag):
+        return self.valid and self.tag == tag
 
     def pack(self):
-        """itp_entry_t: tag above target above confidence."""
-        return (self.tag << (PC_WIDTH + CONF_BITS)) | ((self.target & PC_MASK) << CONF_BITS) | self.conf
+        """itp_entry_t: tag above target above confidence above the valid bit."""
+        value = (self.tag << (PC_WIDTH + CONF_BITS)) | ((self.target & PC_MASK) << CONF_BITS) | self.conf
+        return (value << 1) | int(self.valid)
 
     @classmethod
     def unpack(cls, value):
+        valid = bool(value & 1)
+        value >>= 1
         return cls(
             value >> (PC_WIDTH + CONF_BITS),
             (value >> CONF_BITS) & PC_MASK,
             value & ((1 << CONF_BITS) - 1),
+            valid,
         )
 
 
-EMPTY_ENTRY = ItpEntry()
+EMPTY_ENTRY = ItpEntry(valid=False)
 
 
 @dataclass(frozen=True)
@@ -228,7 +238,7 @@ class Itp:
         provider = NO_TABLE
         alt = NO_TABLE
         for table in range(ITP_TABLES - 1, -1, -1):
-            if read.entries[table].tag == read.rows[table][1]:
+            if read.entries[table].hits(read.rows[table][1]):
                 if provider == NO_TABLE:
                     provider = table + 1
                 else:

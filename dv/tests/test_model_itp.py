@@ -27,6 +27,7 @@ from model import (  # noqa: E402
 from model.control import (  # noqa: E402
     COUNTER_NAMES,
     CTRL_ITP_EN,
+    CTRL_PF_EN,
     CTRL_RESET,
     EVENT_COUNTERS,
     EVENT_FIELDS,
@@ -45,6 +46,7 @@ from model.history import (  # noqa: E402
     path_shift,
 )
 from model.itp import (  # noqa: E402
+    EMPTY_ENTRY,
     LFSR_SEED,
     ZERO_META,
     Itp,
@@ -352,14 +354,68 @@ def test_lookup_provider_alternate_and_target():
     print("provider, alternate and the confidence-0 rule as specified")
 
 
-def test_swept_entries_hit_a_zero_tag():
-    # The sweep leaves tag 0, target 0 and confidence 0 everywhere. A PC
-    # whose tags are all zero hits every table, so T4 gives target 0.
+def test_swept_entries_never_hit():
+    # The sweep leaves valid 0, tag 0, target 0 and confidence 0 everywhere. A
+    # PC whose tags are all zero matches every swept tag, and none of them hits.
     itp = Itp()
     pred = itp.predict(0x00, GlobalHistory().itp_folds(), 0, BTB_TARGET)
-    assert (pred.meta.provider, pred.meta.alt) == (5, 4)
-    assert pred.hit and pred.target == 0
-    print("swept entries hit a zero tag and give target 0 through the alternate")
+    assert (pred.meta.provider, pred.meta.alt) == (0, 0)
+    assert not pred.hit and pred.meta.predicted_target == BTB_TARGET
+
+    # Swept entries whose tags match are neither provider nor alternate
+    swept = [ItpEntry(0x10 + table, 0, conf, valid=False) for table, conf in enumerate((0, 3, 0, 1, 0))]
+    pred = Itp.resolve(read_with(swept), BTB_TARGET)
+    assert (pred.hit, pred.meta.provider, pred.meta.alt) == (False, 0, 0)
+    entries = list(swept)
+    entries[1] = hit(2, TARGET_A, 0)
+    pred = Itp.resolve(read_with(entries), BTB_TARGET)
+    assert (pred.hit, pred.meta.provider, pred.meta.alt) == (False, 2, 0)
+    assert pred.meta.alt_target == BTB_TARGET
+    print("swept entries never hit, so their target 0 is never predicted")
+
+
+def test_entry_valid_bit_packing():
+    entry = ItpEntry(0x1ABC, TARGET_A, 2)
+    assert entry.valid and entry.pack() & 1 == 1
+    assert ItpEntry.unpack(entry.pack()) == entry
+    assert EMPTY_ENTRY.pack() == 0 and ItpEntry.unpack(0) == EMPTY_ENTRY and not EMPTY_ENTRY.valid
+    print("itp_entry_t keeps the valid bit in bit 0, clear in a swept entry")
+
+
+# PC[30:18] of this chunk is 0, so with no history and no path every ITP tag
+# is 0. Both targets have PC[7:0] = 0, so the path history stays 0.
+ZERO_TAG_CHUNK = 0x1234
+ZERO_TAG_START = make_pc(ZERO_TAG_CHUNK, 0)
+ZERO_PATH_TARGET = make_pc(0x3A00, 0)
+
+
+def test_swept_entries_after_reset_and_flush():
+    model = Predictor()
+    for phase in ("reset", "flush"):
+        put(model, 8, CfiKind.IJUMP, way=0, pc=ZERO_TAG_START)
+
+        # Every table's tag matches its swept entry, and the BTB target is taken
+        lookup = block(model, 0, ZERO_TAG_START)
+        assert all(tag == 0 for _, tag in lookup.itp_rows)
+        assert all(not model.itp.tables[table][row].valid for table, (row, _) in enumerate(lookup.itp_rows))
+        assert (lookup.itp.meta.provider, lookup.itp.meta.alt) == (0, 0)
+        assert not lookup.itp.hit and not lookup.itp_provided
+        assert lookup.final.pred.next_pc == BTB_TARGET
+
+        # The wrong target allocates one valid entry, T2 from the seed, beside
+        # four swept ones, and the BTB learns the target
+        result = commit(model, 0, ijump(ZERO_PATH_TARGET))
+        assert [(w.table, w.entry) for w in result.writes if isinstance(w, ItpWrite)] == [
+            (1, ItpEntry(0, ZERO_PATH_TARGET, 0))
+        ]
+        lookup = block(model, 1, ZERO_TAG_START)
+        assert all(tag == 0 for _, tag in lookup.itp_rows)
+        assert (lookup.itp.meta.provider, lookup.itp.meta.alt) == (2, 0)
+        assert not lookup.itp.hit and lookup.final.pred.next_pc == ZERO_PATH_TARGET
+        commit(model, 1, ijump(ZERO_PATH_TARGET))
+        assert model.history.path == 0
+        print(f"after a {phase}, swept entries that match the tag give no provider, alternate or target 0")
+        model.flush()
 
 
 def test_indirect_slot_takes_itp_target():
@@ -664,7 +720,7 @@ def test_flush_keeps_lfsr_and_path():
     path = model.history.path
     assert path != 0
     model.flush()
-    assert all(entry == ItpEntry() for table in model.itp.tables for entry in table)
+    assert all(entry == EMPTY_ENTRY for table in model.itp.tables for entry in table)
     assert not any(bit for table in model.itp.useful for bit in table)
     assert (model.itp.fail_ctr, model.itp.lfsr, model.history.path) == (0, 0x1234, path)
     model.reset()
@@ -700,33 +756,53 @@ def test_indirect_call_pushes_return_stack():
 # Registers, counters and events
 
 def test_control_and_counters():
-    assert CTRL_RESET == 0x1F and CTRL_ITP_EN == 1 << 4
+    assert CTRL_RESET == 0x3F and CTRL_ITP_EN == 1 << 4 and CTRL_PF_EN == 1 << 5
     assert PARTS.index("itp") == 4
     assert Enables.from_ctrl(0x0F).itp is False
     assert Enables.from_ctrl(0x10) == Enables(False, False, False, False, True)
+    assert Enables.from_ctrl(CTRL_RESET) == Enables()
     assert Enables(itp=False).ctrl() == 0x0F
     assert NUM_CFI_KINDS == 8
     # Counter numbers of the register map
     assert COUNTER_NAMES[2:9] == tuple(f"REDIRECTS{kind}" for kind in range(7))
     assert COUNTER_NAMES[9] == "COMMITS" and COUNTER_NAMES[18] == "COMMIT_ERRORS"
-    assert COUNTER_NAMES[19:] == ("REDIRECTS7", "ITP_PROVIDED", "ITP_ALLOCS", "ITP_ALLOC_FAILS", "ITP_USEFUL_RESETS")
-    print("CTRL resets to 0x1F, counters 19 to 23 follow the release 1.0 ones")
+    assert COUNTER_NAMES[19:24] == ("REDIRECTS7", "ITP_PROVIDED", "ITP_ALLOCS", "ITP_ALLOC_FAILS", "ITP_USEFUL_RESETS")
+    assert COUNTER_NAMES[24:] == (
+        "PF_PROBES",
+        "PF_PRESENT",
+        "PF_NO_XLATE",
+        "PF_ISSUED",
+        "PF_FLUSHED",
+        "DEMAND_MISSES",
+        "DEMAND_LATE",
+        "FILL_ERRORS",
+        "STALE_DROPS",
+        "FILL_PROTOCOL_ERRORS",
+    )
+    print("CTRL resets to 0x3F, counters 19 to 23 follow the release 1.0 ones and the prefetch counters 24 to 33")
 
 
 def test_events_decode():
-    assert EVENT_WIDTH == 26
+    assert EVENT_WIDTH == 40
     names = [name for name, _ in EVENT_FIELDS]
-    assert names[-4:] == ["itp_provided", "itp_alloc", "itp_alloc_fail", "itp_useful_reset"]
-    # Low bits, from bit 0: itp_useful_reset, itp_alloc_fail, itp_alloc, itp_provided, ras_underflow
-    counts = decode_events(0b01011)
+    assert names[-14:-10] == ["itp_provided", "itp_alloc", "itp_alloc_fail", "itp_useful_reset"]
+    # The ITP bits sit above the 14 prefetch bits: itp_useful_reset in bit 14
+    counts = decode_events(0b01011 << 14)
     itp_counts = tuple(counts[name] for name in ("itp_useful_reset", "itp_alloc_fail", "itp_alloc", "itp_provided"))
     assert itp_counts == (1, 1, 0, 1)
     assert counts["ras_underflow"] == 0
-    # The redirect vector sits below block and guess_override: bits 23:16, kind 7 in bit 23
-    counts = decode_events(1 << 23)
+    # The redirect vector sits below block and guess_override: bits 37:30, kind 7 in bit 37
+    counts = decode_events(1 << 37)
     assert counts["redirect_7"] == 1 and sum(counts.values()) == 1
     assert EVENT_COUNTERS["redirect_7"] == "REDIRECTS7" and EVENT_COUNTERS["itp_provided"] == "ITP_PROVIDED"
-    print("events_t decodes the ITP bits and redirect kind 7")
+    # Prefetch bits from bit 0: fill_protocol_error, stale_drop, fill_error,
+    # demand_late, demand_miss, pf_flushed[4:0], pf_issued, then the scan's no_xlate, present, probe
+    counts = decode_events((1 << 13) | (16 << 5) | 1)
+    assert (counts["pf_probe"], counts["mq_pf_flushed"], counts["mq_fill_protocol_error"]) == (1, 16, 1)
+    assert sum(counts.values()) == 18
+    assert EVENT_COUNTERS["mq_pf_flushed"] == "PF_FLUSHED"
+    assert set(EVENT_COUNTERS.values()) == set(COUNTER_NAMES) - {"REDIRECT_ERRORS", "COMMIT_ERRORS"}
+    print("events_t decodes the ITP bits, redirect kind 7 and the prefetch events")
 
 
 def test_commit_events_and_counts():

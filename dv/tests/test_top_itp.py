@@ -14,6 +14,7 @@ CASES = [
     ("itp_enable", "itp_switch", 16000, 1206, []),
     ("itp_enable", "itp_calls", 16000, 1207, []),
     ("useful_reset", "itp_useful_reset", 90000, 1208, []),
+    ("swept_entries", "itp_swept", 4000, 1209, []),
 ]
 
 

@@ -5,8 +5,9 @@ from collections import Counter
 
 import cocotb
 
+from model import CMD_ADDR, CMD_FLUSH, SWEEP_ROWS
 from model.control import CTRL_ADDR, CTRL_ITP_EN, CTRL_RESET, CTRL_TAGE_EN
-from model.itp import INDIRECT_KINDS, LONGEST, trains
+from model.itp import INDIRECT_KINDS, LONGEST, indirect_slot, trains
 from top_backend import Knobs
 from top_bench import CheckFailure
 from top_cases import Harness, make_bench, required
@@ -37,6 +38,9 @@ RESET_WINDOW = 16
 RESET_IN_FLIGHT = 8
 
 ITP_COUNTERS = ("ITP_PROVIDED", "ITP_ALLOCS", "ITP_ALLOC_FAILS", "ITP_USEFUL_RESETS")
+
+# Lookups with two or more swept entries matching that a run must check after the reset and after the flush
+SWEPT_MINIMUM = 2
 
 
 class IndirectLog:
@@ -148,6 +152,59 @@ class ItpHarness(Harness):
             "ITP commits checked: %s",
             ", ".join(f"{name.replace('_', ' ')} {count}" for name, count in sorted(self.checked.items())) or "none",
         )
+
+
+class SweptWatch:
+    """Lookups of an indirect slot whose tags match swept ITP entries in two or more tables.
+
+    A swept entry was last written by the sweep after a reset or a table flush
+    and never by training. It must be neither the provider nor the alternate,
+    so a block that ends with its indirect slot is never sent to target 0.
+    """
+
+    def __init__(self, harness):
+        self.harness = harness
+        self.phase = "reset"
+        self.checked = Counter()
+        model = harness.bench.scoreboard.model
+        lookup = model.lookup
+        flush = model.flush
+
+        def looked_up(*args, **kwargs):
+            result = lookup(*args, **kwargs)
+            self._check(model, result)
+            return result
+
+        def flushed():
+            flush()
+            self.phase = "flush"
+
+        model.lookup = looked_up
+        model.flush = flushed
+
+    def _check(self, model, lookup):
+        slot = indirect_slot(lookup.meta.slots)
+        if slot is None or not lookup.itp_rows:
+            return
+        swept = {
+            table + 1
+            for table, (row, tag) in enumerate(lookup.itp_rows)
+            if not model.itp.tables[table][row].valid and model.itp.tables[table][row].tag == tag
+        }
+        if len(swept) < 2:
+            return
+        meta = lookup.itp.meta
+        final = lookup.final
+        if meta.provider in swept or meta.alt in swept:
+            self.harness.fail(
+                f"block at {final.start_pc << 1:#x} takes swept T{meta.provider} as provider "
+                f"and T{meta.alt} as alternate (swept and matching: {sorted(swept)})"
+            )
+        ends = final.pred.taken and final.pred.end_offset == final.slot_offset[slot]
+        if ends and final.pred.next_pc == 0:
+            self.harness.fail(f"block at {final.start_pc << 1:#x} predicts target 0 from swept ITP entries")
+        self.checked[self.phase] += 1
+        self.harness.bench.cover[f"itp_swept_match_after_{self.phase}"] += 1
 
 
 def indirect_pcs(program):
@@ -335,3 +392,28 @@ async def useful_reset(dut):
         )
     )
     await read_counters(harness, ITP_COUNTERS)
+
+
+@cocotb.test()
+async def swept_entries(dut):
+    """An indirect jump whose tags match swept entries in four tables, right after reset and after a flush."""
+    bench, config = make_bench(dut, DIRECTED_KNOBS)
+    harness = ItpHarness(dut, bench)
+    watch = SweptWatch(harness)
+    await harness.power_on()
+    cycles = config["cycles"]
+
+    # Run until the jump has been looked up against swept entries, then flush
+    await harness.run_until(lambda: watch.checked["reset"] >= SWEPT_MINIMUM, cycles // 2, "swept match after reset")
+    harness.apb.write(CMD_ADDR, CMD_FLUSH)
+    await harness.run(SWEEP_ROWS)
+    await harness.run_until(lambda: watch.checked["flush"] >= SWEPT_MINIMUM, cycles // 2, "swept match after the flush")
+    await harness.run(max(0, cycles - harness.cycle))
+    await harness.drain()
+    dut._log.info(
+        "lookups against two or more matching swept entries: %d after reset, %d after the flush",
+        watch.checked["reset"],
+        watch.checked["flush"],
+    )
+    harness.report_decisions()
+    harness.finish(required("itp_swept_match_after_reset", "itp_swept_match_after_flush", "flush"))

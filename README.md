@@ -175,7 +175,6 @@ memory wrapper, and the model's own tests.
 | Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
 | Gate-level test runs beside the RTL for 3,000 cycles | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the run is cut from 15,000 cycles. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
-| Swept ITP entries hold tag 0 and target 0 | A block whose ITP tag hash is 0 hits them after reset or a table flush, as the specification says. With confidence 0 such a provider gives the BTB target, but when two swept entries hit, the alternate's target 0 is predicted until training replaces it. |
 | Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
 | Synthesis estimate close to the clock | The layout estimate of `make synth` leaves 2.45 ps (105.2 ps in release 1.0), because synthesis trades spare slack for area; a build for speed would leave about 537 ps, and the routed layout has 133.9 ps. A small RTL change can turn the estimate negative. |
 | Power grid via warnings near the macros | The router logs 93 warnings that no via was inserted between M4 and M5 and about 96 removed vias around the macros. `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
