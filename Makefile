@@ -17,7 +17,7 @@ TEST_JOBS ?= auto
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl clean
+.PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl model clean
 
 ci: lint test elab coverage formal mutants
 
@@ -81,6 +81,11 @@ accuracy-loop:
 accuracy-rtl:
 	@echo "accuracy-rtl: TAGE path on the RTL against gshare, and the loop predictor and ITP on the RTL"
 	$(PYTHON) dv/accuracy/rtl.py
+
+# Protocol models of the miss queue, outside CI
+model:
+	@echo "model: miss-queue message and pipeline models with rumur"
+	$(PYTHON) dv/protocol/run.py --build $(BUILD_DIR)/model
 
 clean:
 	rm -rf $(BUILD_DIR)
