@@ -60,7 +60,15 @@ module dbp_ftq
     // Events for the counters
     output logic      ftq_redirect_taken_o,
     output cfi_kind_e ftq_redirect_kind_o,
-    output logic      ftq_commit_taken_o
+    output logic      ftq_commit_taken_o,
+
+    // Prefetch scan
+    output ftq_scan_ptrs_t  ftq_pf_ptrs_o,
+    input  ftq_idx_t        pf_ftq_rd_idx_i,
+    output ftq_scan_entry_t ftq_pf_rd_entry_o,
+
+    // Entries freed by a redirect, for the miss queue
+    output ftq_release_t ftq_mq_release_o
 );
 
   // Queue index and pointer, with a wrap bit above the index
@@ -71,6 +79,7 @@ module dbp_ftq
   typedef struct packed {
     offset_t end_offset;
     logic    taken;
+    logic    end_wide;
     pc_t     next_pc;
   } block_end_t;
 
@@ -188,6 +197,19 @@ module dbp_ftq
   logic valid_u3_q;
   idx_t idx_u3_q;
 
+  // Prefetch scan
+  ptr_t final_ptr_q;
+  ptr_t final_ptr_d;
+  logic final_ptr_en;
+  idx_t scan_idx;
+  ftq_scan_entry_t scan_entry_q;
+
+  // Release of voided entries
+  ptr_t release_count;
+  logic release_valid_q;
+  idx_t release_first_q;
+  ptr_t release_count_q;
+
   // Both ports take transfers once reset and the sweep after it are over. A
   // table flush sweep leaves them ready.
   assign port_ready = rst_ni & ~sweep_init_i;
@@ -251,6 +273,7 @@ module dbp_ftq
     redirect_block_end            = '0;
     redirect_block_end.end_offset = exu_bpu_redirect_i.offset;
     redirect_block_end.taken      = (exu_bpu_redirect_i.kind != CfiNone) & exu_bpu_redirect_i.taken;
+    redirect_block_end.end_wide   = redirect_block_end.taken & ~exu_bpu_redirect_i.rvc;
     redirect_block_end.next_pc    = exu_bpu_redirect_i.target;
     if (redirect_replay) begin
       redirect_block_end.end_offset = exu_bpu_redirect_i.offset - offset_t'(1);
@@ -305,10 +328,12 @@ module dbp_ftq
 
   assign block_end_s1.end_offset = pred_ftq_s1_i.pred.end_offset;
   assign block_end_s1.taken = pred_ftq_s1_i.pred.taken;
+  assign block_end_s1.end_wide = 1'b0;
   assign block_end_s1.next_pc = pred_ftq_s1_i.pred.next_pc;
 
   assign block_end_s2.end_offset = pred_ftq_s2_i.pred.end_offset;
   assign block_end_s2.taken = pred_ftq_s2_i.pred.taken;
+  assign block_end_s2.end_wide = pred_ftq_s2_i.end_wide;
   assign block_end_s2.next_pc = pred_ftq_s2_i.pred.next_pc;
 
   // Rewrite the redirected entry in the next cycle, off the restart path.
@@ -458,6 +483,65 @@ module dbp_ftq
       commit_ptr_q <= commit_ptr_d;
     end
   end
+
+  // Prefetch scan
+
+  // Track the entries whose s2 prediction is final. A restart or an override
+  // empties s1 and s2, so the final pointer then equals the new BPU pointer.
+  // Otherwise it steps over the block that leaves s2.
+  assign final_ptr_d  = (restart | override_s2) ? bpu_ptr_d : final_ptr_q + ptr_t'(1);
+  assign final_ptr_en = restart | override_s2 | busy_s2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_ptr_q <= '0;
+    end else if (final_ptr_en) begin
+      final_ptr_q <= final_ptr_d;
+    end
+  end
+
+  assign ftq_pf_ptrs_o.fetch_ptr = ftq_ptr_t'(fetch_ptr_q);
+  assign ftq_pf_ptrs_o.final_ptr = ftq_ptr_t'(final_ptr_q);
+
+  // Read the fetch fields of one entry for the scan
+  assign scan_idx = idx_t'(pf_ftq_rd_idx_i);
+
+  always_ff @(posedge clk_i) begin
+    scan_entry_q.start_pc   <= start_pc_q[scan_idx];
+    scan_entry_q.end_offset <= block_end_q[scan_idx].end_offset;
+    scan_entry_q.taken      <= block_end_q[scan_idx].taken;
+    scan_entry_q.end_wide   <= block_end_q[scan_idx].end_wide;
+  end
+
+  assign ftq_pf_rd_entry_o = scan_entry_q;
+
+  // Release
+
+  // Report the entries that a redirect frees in the next cycle, from the
+  // first void entry up to the BPU pointer before the redirect
+  assign release_count = bpu_ptr_q - redirect_bpu_ptr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= redirect_legal & ~redirect_youngest;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_first_q <= '0;
+      release_count_q <= '0;
+    end else if (redirect_legal) begin
+      release_first_q <= redirect_bpu_ptr[IdxWidth-1:0];
+      release_count_q <= release_count;
+    end
+  end
+
+  assign ftq_mq_release_o.valid = release_valid_q;
+  assign ftq_mq_release_o.first = ftq_idx_t'(release_first_q);
+  assign ftq_mq_release_o.count = ftq_ptr_t'(release_count_q);
 
   // Flush
 

@@ -465,6 +465,7 @@ package dbp_pkg;
     ftq_idx_t idx;
     logic mismatch;
     block_pred_t pred;
+    logic end_wide;
   } pred_s2_t;
 
   typedef struct packed {
@@ -502,6 +503,115 @@ package dbp_pkg;
     err_report_t commit;
   } err_event_t;
 
+  // Instruction prefetch: lines, probe port and L2 port
+  localparam int unsigned LineOffsetWidth = 5;
+  localparam int unsigned VlineWidth = PcWidth - LineOffsetWidth;
+  localparam int unsigned PlineWidth = 50;
+  localparam int unsigned ProbeLatency = 2;
+  localparam int unsigned PfFilterDepth = 8;
+  localparam int unsigned MqEntries = 16;
+  localparam int unsigned MqIdWidth = 4;
+  localparam int unsigned MqCountWidth = MqIdWidth + 1;
+  localparam int unsigned MqDemandReserve = 2;
+  localparam int unsigned MqRetireCycles = ProbeLatency;
+  localparam int unsigned BeatWidth = 256;
+  localparam int unsigned SkidDepth = 2;
+
+  typedef logic [VlineWidth-1:0] vline_t;
+  typedef logic [PlineWidth-1:0] pline_t;
+  typedef logic [MqIdWidth-1:0] mq_id_t;
+  typedef logic [MqCountWidth-1:0] mq_count_t;
+  typedef logic [BeatWidth-1:0] beat_data_t;
+
+  typedef enum logic [1:0] {
+    ProbePresent = 2'd0,
+    ProbeMissing = 2'd1,
+    ProbeNoXlate = 2'd2
+  } probe_outcome_e;
+
+  // Probe response from the instruction cache
+  typedef struct packed {
+    probe_outcome_e outcome;
+    pline_t pline;
+  } probe_rsp_t;
+
+  // Line request to the L2
+  typedef struct packed {
+    pline_t pline;
+    mq_id_t id;
+    logic   prefetch;
+  } l2_req_t;
+
+  // Fill beat from the L2
+  typedef struct packed {
+    mq_id_t     id;
+    beat_data_t data;
+    logic       last;
+    logic       error;
+  } l2_fill_t;
+
+  // Refill beat to the instruction cache
+  typedef struct packed {
+    pline_t     pline;
+    logic       beat;
+    beat_data_t data;
+    logic       last;
+    logic       error;
+    logic       demand;
+  } refill_t;
+
+  // Queue pointers that bound the prefetch scan
+  typedef struct packed {
+    ftq_ptr_t fetch_ptr;
+    ftq_ptr_t final_ptr;
+  } ftq_scan_ptrs_t;
+
+  // Fetch fields of one entry, read by the prefetch scan
+  typedef struct packed {
+    pc_t     start_pc;
+    offset_t end_offset;
+    logic    taken;
+    logic    end_wide;
+  } ftq_scan_entry_t;
+
+  // Entries freed by an accepted redirect, a cycle after it
+  typedef struct packed {
+    logic     valid;
+    ftq_idx_t first;
+    ftq_ptr_t count;
+  } ftq_release_t;
+
+  // Missing line from a probe, with the queue entry that asked for it
+  typedef struct packed {
+    logic     valid;
+    ftq_idx_t idx;
+    pline_t   pline;
+  } pf_line_t;
+
+  // Fill protocol error
+  typedef struct packed {
+    logic   valid;
+    mq_id_t id;
+  } fill_err_t;
+
+  // Prefetch scan events
+  typedef struct packed {
+    logic probe;
+    logic present;
+    logic no_xlate;
+  } pf_events_t;
+
+  // Miss queue events
+  typedef struct packed {
+    logic      pf_issued;
+    mq_count_t pf_flushed;
+    logic      demand_miss;
+    logic      demand_late;
+    logic      fill_error;
+    logic      stale_drop;
+    logic      fill_protocol_error;
+  } mq_events_t;
+
   // Speculative state seen by a block, for the testbench
   typedef struct packed {
     folds_t folds;
@@ -532,6 +642,8 @@ package dbp_pkg;
     logic itp_alloc;
     logic itp_alloc_fail;
     logic itp_useful_reset;
+    pf_events_t pf;
+    mq_events_t mq;
   } events_t;
 
   // Observation points for the testbench
@@ -552,6 +664,10 @@ package dbp_pkg;
     events_t events;
     pc_t ras_top;
     logic [RasCountWidth-1:0] ras_count;
+    logic pf_probe;
+    ftq_idx_t pf_probe_idx;
+    ftq_release_t ftq_release;
+    ftq_scan_ptrs_t scan_ptrs;
   } trace_t;
 
   // Hashes use only part of the address

@@ -178,6 +178,7 @@ module dbp_pred
   end_mask_t end_mismatch_s2;
   end_mask_t end_sel_s2;
   block_pred_t pred_s2;
+  logic end_wide_s2;
   final_pred_t final_s2;
   ftq_meta_t meta_s2;
   ras_op_e ras_op_s2;
@@ -472,6 +473,10 @@ module dbp_pred
 
   assign override_s2 = valid_s2_q & |(end_sel_s2 & end_mismatch_s2);
 
+  // Mark a block that ends with a taken 4-byte instruction
+  assign end_wide_s2 = (end_sel_s2[EndSlot0] & ~slot_s2_q[0].rvc)
+                     | (end_sel_s2[EndSlot1] & ~slot_s2_q[1].rvc);
+
   // Final prediction with the slots as predicted
   always_comb begin
     final_s2          = '0;
@@ -567,6 +572,7 @@ module dbp_pred
   assign pred_ftq_s2_o.idx      = idx_s2_q;
   assign pred_ftq_s2_o.mismatch = override_s2;
   assign pred_ftq_s2_o.pred     = pred_s2;
+  assign pred_ftq_s2_o.end_wide = end_wide_s2;
 
   // Stage s3
 

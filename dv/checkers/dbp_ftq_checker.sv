@@ -16,10 +16,7 @@ module dbp_ftq_checker
     input ftq_idx_t   bpu_ifu_flush_idx_o,
     input logic       exu_bpu_redirect_valid_i,
     input logic       bpu_exu_redirect_ready_o,
-    // The taken and rvc flags of a redirect are not part of any queue rule
-    /* verilator lint_off UNUSEDSIGNAL */
     input redirect_t  exu_bpu_redirect_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic       rob_bpu_commit_valid_i,
     input logic       bpu_rob_commit_ready_o,
     input commit_t    rob_bpu_commit_i,
@@ -43,6 +40,12 @@ module dbp_ftq_checker
     input logic       ftq_redirect_taken_o,
     input cfi_kind_e  ftq_redirect_kind_o,
     input logic       ftq_commit_taken_o,
+
+    // Prefetch scan and release
+    input ftq_scan_ptrs_t  ftq_pf_ptrs_o,
+    input ftq_idx_t        pf_ftq_rd_idx_i,
+    input ftq_scan_entry_t ftq_pf_rd_entry_o,
+    input ftq_release_t    ftq_mq_release_o,
 
     // Queue state
     input logic     started_q,
@@ -94,6 +97,16 @@ module dbp_ftq_checker
   entry_mask_t stale_q;
   entry_mask_t stale_d;
   logic commit_stale;
+
+  logic taken_q[FtqDepth];
+  logic end_wide_q[FtqDepth];
+  logic redirect_taken;
+  ftq_ptr_t final_ptr;
+  ftq_ptr_t final_count;
+  ftq_ptr_t scan_window;
+  ftq_idx_t scan_age;
+  logic scan_in_window;
+  ftq_scan_entry_t scan_expect;
 
   // Entry of the corrected block
   function automatic ftq_idx_t corrected_entry(ftq_idx_t idx, logic void_entry);
@@ -210,6 +223,40 @@ module dbp_ftq_checker
         meta_written_q[pred_ftq_s3_i.idx] <= 1'b1;
       end
     end
+  end
+
+  // Record the block end flags that the scan reads
+  assign redirect_taken = exu_bpu_redirect_i.kind != CfiNone && exu_bpu_redirect_i.taken;
+
+  always_ff @(posedge clk_i) begin
+    if (pred_ftq_s1_i.valid) begin
+      taken_q[pred_ftq_s1_i.idx]    <= pred_ftq_s1_i.pred.taken;
+      end_wide_q[pred_ftq_s1_i.idx] <= 1'b0;
+    end
+    if (pred_ftq_s2_i.valid) begin
+      taken_q[pred_ftq_s2_i.idx]    <= pred_ftq_s2_i.pred.taken;
+      end_wide_q[pred_ftq_s2_i.idx] <= pred_ftq_s2_i.end_wide;
+    end
+    if (restart && started_q) begin
+      taken_q[exu_bpu_redirect_i.idx]    <= redirect_taken;
+      end_wide_q[exu_bpu_redirect_i.idx] <= redirect_taken && !exu_bpu_redirect_i.rvc;
+    end
+  end
+
+  // Entries that the scan may read
+  assign final_ptr = ftq_pf_ptrs_o.final_ptr;
+  assign final_count = final_ptr - commit_ptr_q;
+  assign scan_window = final_ptr - fetch_ptr_q;
+  assign scan_age = pf_ftq_rd_idx_i - fetch_ptr_q[FtqIdxWidth-1:0];
+  assign scan_in_window = scan_window <= DepthCount && ftq_ptr_t'(scan_age) < scan_window;
+
+  // Fields the read port must return, the start PC checked by its offset
+  always_comb begin
+    scan_expect = '0;
+    scan_expect.start_pc[OffsetWidth-1:0] = start_offset_q[pf_ftq_rd_idx_i];
+    scan_expect.end_offset = end_offset_q[pf_ftq_rd_idx_i];
+    scan_expect.taken = taken_q[pf_ftq_rd_idx_i];
+    scan_expect.end_wide = end_wide_q[pf_ftq_rd_idx_i];
   end
 
   assign commit_end_offset = end_offset_q[commit_idx];
@@ -488,7 +535,51 @@ module dbp_ftq_checker
 
   a_reserved_live: assert property (reserved_q == live_mask);
 
+  // Pointers seen by the prefetch scan
+
+  a_scan_fetch_ptr: assert property (ftq_pf_ptrs_o.fetch_ptr == fetch_ptr_q);
+
+  a_final_bounds: assert property (final_count <= live_count && live_count - final_count <= 2);
+
+  a_final_restart: assert property (restart || override |=> final_ptr == bpu_ptr_q);
+
+  a_final_step: assert property (
+    !restart && !override
+    |=> final_ptr == $past(final_ptr) + ftq_ptr_t'($past(pred_ftq_s2_i.valid)));
+
+  a_s2_not_final: assert property (
+    pred_ftq_s2_i.valid |-> ftq_ptr_t'(pred_ftq_s2_i.idx - final_ptr[FtqIdxWidth-1:0])
+                            < bpu_ptr_q - final_ptr);
+
+  // Scan read port
+
+  a_scan_entry: assert property (
+    scan_in_window
+    |=> ftq_pf_rd_entry_o.start_pc[OffsetWidth-1:0] == $past(scan_expect.start_pc[OffsetWidth-1:0])
+        && ftq_pf_rd_entry_o.end_offset == $past(scan_expect.end_offset)
+        && ftq_pf_rd_entry_o.taken == $past(scan_expect.taken)
+        && ftq_pf_rd_entry_o.end_wide == $past(scan_expect.end_wide));
+
+  // Release of the entries a redirect frees
+
+  a_release: assert property (
+    restart && started_q && !redirect_keeps_youngest
+    |=> ftq_mq_release_o.valid && ftq_mq_release_o.first == $past(corrected_idx)
+        && ftq_mq_release_o.count == $past(live_count - corrected_age));
+
+  a_release_cause: assert property (
+    ftq_mq_release_o.valid |-> $past(restart && started_q && !redirect_keeps_youngest));
+
+  a_release_range: assert property (
+    ftq_mq_release_o.valid |-> ftq_mq_release_o.count != '0 && ftq_mq_release_o.count <= DepthCount);
+
   // Cases the tests must reach
+
+  c_release_all: cover property (ftq_mq_release_o.valid && ftq_mq_release_o.count == DepthCount);
+
+  c_scan_full: cover property (scan_window == DepthCount);
+
+  c_fetch_ahead_of_final: cover property (scan_window > DepthCount);
 
   c_queue_full: cover property (live_count == DepthCount);
 
@@ -561,6 +652,10 @@ bind dbp_ftq dbp_ftq_checker u_ftq_checker (
     .ftq_redirect_taken_o    (ftq_redirect_taken_o),
     .ftq_redirect_kind_o     (ftq_redirect_kind_o),
     .ftq_commit_taken_o      (ftq_commit_taken_o),
+    .ftq_pf_ptrs_o           (ftq_pf_ptrs_o),
+    .pf_ftq_rd_idx_i         (pf_ftq_rd_idx_i),
+    .ftq_pf_rd_entry_o       (ftq_pf_rd_entry_o),
+    .ftq_mq_release_o        (ftq_mq_release_o),
     .started_q               (started_q),
     .bpu_ptr_q               (bpu_ptr_q),
     .fetch_ptr_q             (fetch_ptr_q),

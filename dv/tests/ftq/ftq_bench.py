@@ -163,6 +163,7 @@ class FtqBench:
         dut.pred_ftq_s1_i.value = 0
         dut.pred_ftq_s2_i.value = 0
         dut.pred_ftq_s3_i.value = 0
+        dut.pf_ftq_rd_idx_i.value = 0
 
     # Stimulus of one cycle
     def compose(self):
@@ -241,6 +242,8 @@ class FtqBench:
             if inp.s3
             else invalid_word(noise, self.layout.pred_s3)
         )
+        # Walk the scan read port over every entry for the checker to compare
+        dut.pf_ftq_rd_idx_i.value = (self.cycle * 37) % DEPTH
 
     # Checks
     def fail(self, message, inp=None, out=None):

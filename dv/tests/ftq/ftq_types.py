@@ -122,7 +122,7 @@ PRED_S1 = Struct(
 
 PRED_S2 = Struct(
     "pred_s2_t",
-    [("valid", 1), ("idx", IDX_WIDTH), ("mismatch", 1), ("pred", BLOCK_PRED.width)],
+    [("valid", 1), ("idx", IDX_WIDTH), ("mismatch", 1), ("pred", BLOCK_PRED.width), ("end_wide", 1)],
 )
 
 
