@@ -21,13 +21,15 @@ module dbp_regs
 
     // Control
     output ctrl_en_t reg_pred_en_o,
+    output logic     reg_pf_en_o,
     output logic     reg_sweep_flush_o,
 
     // Status, events and errors
     input logic       sweep_reg_busy_i,
     input logic       pred_reg_running_i,
     input events_t    top_reg_events_i,
-    input err_event_t ftq_reg_err_i
+    input err_event_t ftq_reg_err_i,
+    input fill_err_t  mq_reg_err_i
 );
 
   typedef logic [RegAddrWidth-1:0] reg_addr_t;
@@ -40,7 +42,7 @@ module dbp_regs
   localparam reg_addr_t AddrStatus = 12'h00C;
   localparam reg_addr_t AddrErr = 12'h010;
   localparam reg_addr_t AddrCntFirst = 12'h040;
-  localparam reg_addr_t AddrCntLast = 12'h0FC;
+  localparam reg_addr_t AddrCntLast = 12'h14C;
   localparam int unsigned AddrAlignWidth = 2;
   localparam int unsigned CntStrideShift = 3;
   localparam int unsigned CntHighBit = 2;
@@ -52,10 +54,12 @@ module dbp_regs
   localparam reg_data_t BlockId = {IdPart, IdMajor, IdMinor};
 
   // Counters
-  localparam int unsigned NumCounters = 24;
-  localparam int unsigned CounterIdxWidth = 5;
+  localparam int unsigned NumCounters = 34;
+  localparam int unsigned CounterIdxWidth = 6;
   localparam int unsigned CounterHalfWidth = 32;
-  localparam int unsigned SlotCountWidth = $bits(slot_count_t);
+  // A redirect can free up to 16 prefetch entries in one cycle, so every
+  // event count is as wide as the miss queue's entry count
+  localparam int unsigned EventCountWidth = $bits(mq_count_t);
 
   localparam int unsigned CntBlocks = 0;
   localparam int unsigned CntOverrides = 1;
@@ -75,18 +79,30 @@ module dbp_regs
   localparam int unsigned CntItpAllocs = 21;
   localparam int unsigned CntItpAllocFails = 22;
   localparam int unsigned CntItpUsefulResets = 23;
+  localparam int unsigned CntPfProbes = 24;
+  localparam int unsigned CntPfPresent = 25;
+  localparam int unsigned CntPfNoXlate = 26;
+  localparam int unsigned CntPfIssued = 27;
+  localparam int unsigned CntPfFlushed = 28;
+  localparam int unsigned CntDemandMisses = 29;
+  localparam int unsigned CntDemandLate = 30;
+  localparam int unsigned CntFillErrors = 31;
+  localparam int unsigned CntStaleDrops = 32;
+  localparam int unsigned CntFillProtocolErrors = 33;
 
   // Kinds counted from CntRedirects, the indirect call after the release 1.0 counters
   localparam int unsigned NumLowKinds = NumCfiKinds - 1;
 
   // Error ports
-  localparam int unsigned NumErrPorts = 2;
+  localparam int unsigned NumErrPorts = 3;
   localparam int unsigned ErrRedirect = 0;
   localparam int unsigned ErrCommit = 1;
+  localparam int unsigned ErrFill = 2;
 
   typedef logic [CounterIdxWidth-1:0] counter_idx_t;
   typedef logic [CounterHalfWidth-1:0] counter_half_t;
-  typedef logic [CounterHalfWidth-SlotCountWidth-1:0] lo_upper_t;
+  typedef logic [EventCountWidth-1:0] event_count_t;
+  typedef logic [CounterHalfWidth-EventCountWidth-1:0] lo_upper_t;
 
   typedef struct packed {
     counter_half_t hi;
@@ -114,7 +130,8 @@ module dbp_regs
   typedef struct packed {
     logic [22:0] reserved_hi;
     logic        freeze;
-    logic [2:0]  reserved_lo;
+    logic [1:0]  reserved_lo;
+    logic        pf_en;
     ctrl_en_t    en;
   } ctrl_reg_t;
 
@@ -131,11 +148,14 @@ module dbp_regs
   } status_reg_t;
 
   typedef struct packed {
-    logic [9:0] reserved_hi;
+    logic [3:0] reserved_top;
+    mq_id_t     fill_id;
+    logic [1:0] reserved_hi;
     ftq_idx_t   commit_idx;
     logic [1:0] reserved_mid;
     ftq_idx_t   redirect_idx;
-    logic [5:0] reserved_lo;
+    logic [4:0] reserved_lo;
+    logic       fill;
     logic       commit;
     logic       redirect;
   } err_reg_t;
@@ -169,6 +189,7 @@ module dbp_regs
 
   // Register state
   ctrl_en_t en_q;
+  logic pf_en_q;
   logic freeze_q;
   logic flush_q;
   logic flush_d;
@@ -184,8 +205,8 @@ module dbp_regs
   ftq_idx_t [NumErrPorts-1:0] err_idx_q;
 
   // Counters
-  slot_count_t [NumCounters-1:0] event_count;
-  slot_count_t [NumCounters-1:0] event_q;
+  event_count_t [NumCounters-1:0] event_count;
+  event_count_t [NumCounters-1:0] event_q;
   logic counter_clear;
   counter_t counter_q[NumCounters];
   counter_t counter_sum[NumCounters];
@@ -229,6 +250,7 @@ module dbp_regs
   always_comb begin
     ctrl_value        = '0;
     ctrl_value.en     = en_q;
+    ctrl_value.pf_en  = pf_en_q;
     ctrl_value.freeze = freeze_q;
   end
 
@@ -242,8 +264,10 @@ module dbp_regs
     err_value              = '0;
     err_value.redirect     = err_q[ErrRedirect];
     err_value.commit       = err_q[ErrCommit];
+    err_value.fill         = err_q[ErrFill];
     err_value.redirect_idx = err_idx_q[ErrRedirect];
     err_value.commit_idx   = err_idx_q[ErrCommit];
+    err_value.fill_id      = mq_id_t'(err_idx_q[ErrFill]);
   end
 
   // Select the addressed counter
@@ -306,14 +330,17 @@ module dbp_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       en_q     <= '1;
+      pf_en_q  <= 1'b1;
       freeze_q <= 1'b0;
     end else if (ctrl_write) begin
       en_q     <= write_ctrl.en;
+      pf_en_q  <= write_ctrl.pf_en;
       freeze_q <= write_ctrl.freeze;
     end
   end
 
   assign reg_pred_en_o = en_q;
+  assign reg_pf_en_o = pf_en_q;
 
   // Send the table flush
 
@@ -334,8 +361,12 @@ module dbp_regs
 
   assign err_report[ErrRedirect] = ftq_reg_err_i.redirect;
   assign err_report[ErrCommit] = ftq_reg_err_i.commit;
+  // The fill ID is held in the low bits of an index register
+  assign err_report[ErrFill].valid = mq_reg_err_i.valid;
+  assign err_report[ErrFill].idx = ftq_idx_t'(mq_reg_err_i.id);
   assign err_clear[ErrRedirect] = err_write & write_err.redirect;
   assign err_clear[ErrCommit] = err_write & write_err.commit;
+  assign err_clear[ErrFill] = err_write & write_err.fill;
 
   for (genvar port = 0; port < NumErrPorts; port++) begin : g_err
     logic set_en;
@@ -366,26 +397,36 @@ module dbp_regs
 
   always_comb begin
     event_count = '0;
-    event_count[CntBlocks] = slot_count_t'(top_reg_events_i.block);
-    event_count[CntOverrides] = slot_count_t'(top_reg_events_i.guess_override);
+    event_count[CntBlocks] = event_count_t'(top_reg_events_i.block);
+    event_count[CntOverrides] = event_count_t'(top_reg_events_i.guess_override);
     for (int unsigned kind = 0; kind < NumLowKinds; kind++) begin
-      event_count[CntRedirects+kind] = slot_count_t'(top_reg_events_i.redirect[kind]);
+      event_count[CntRedirects+kind] = event_count_t'(top_reg_events_i.redirect[kind]);
     end
-    event_count[CntRedirectsIcall] = slot_count_t'(top_reg_events_i.redirect[CfiIcall]);
-    event_count[CntCommits] = slot_count_t'(top_reg_events_i.commit);
-    event_count[CntBtbAllocs] = slot_count_t'(top_reg_events_i.btb_alloc);
-    event_count[CntTageAllocs] = top_reg_events_i.tage_alloc;
-    event_count[CntTageAllocFails] = top_reg_events_i.tage_alloc_fail;
-    event_count[CntUsefulResets] = slot_count_t'(top_reg_events_i.tage_useful_reset);
-    event_count[CntLoopOverrides] = top_reg_events_i.loop_override;
-    event_count[CntLoopAllocs] = top_reg_events_i.loop_alloc;
-    event_count[CntRasUnderflows] = slot_count_t'(top_reg_events_i.ras_underflow);
-    event_count[CntRedirectErrors] = slot_count_t'(err_report[ErrRedirect].valid);
-    event_count[CntCommitErrors] = slot_count_t'(err_report[ErrCommit].valid);
-    event_count[CntItpProvided] = slot_count_t'(top_reg_events_i.itp_provided);
-    event_count[CntItpAllocs] = slot_count_t'(top_reg_events_i.itp_alloc);
-    event_count[CntItpAllocFails] = slot_count_t'(top_reg_events_i.itp_alloc_fail);
-    event_count[CntItpUsefulResets] = slot_count_t'(top_reg_events_i.itp_useful_reset);
+    event_count[CntRedirectsIcall] = event_count_t'(top_reg_events_i.redirect[CfiIcall]);
+    event_count[CntCommits] = event_count_t'(top_reg_events_i.commit);
+    event_count[CntBtbAllocs] = event_count_t'(top_reg_events_i.btb_alloc);
+    event_count[CntTageAllocs] = event_count_t'(top_reg_events_i.tage_alloc);
+    event_count[CntTageAllocFails] = event_count_t'(top_reg_events_i.tage_alloc_fail);
+    event_count[CntUsefulResets] = event_count_t'(top_reg_events_i.tage_useful_reset);
+    event_count[CntLoopOverrides] = event_count_t'(top_reg_events_i.loop_override);
+    event_count[CntLoopAllocs] = event_count_t'(top_reg_events_i.loop_alloc);
+    event_count[CntRasUnderflows] = event_count_t'(top_reg_events_i.ras_underflow);
+    event_count[CntRedirectErrors] = event_count_t'(err_report[ErrRedirect].valid);
+    event_count[CntCommitErrors] = event_count_t'(err_report[ErrCommit].valid);
+    event_count[CntItpProvided] = event_count_t'(top_reg_events_i.itp_provided);
+    event_count[CntItpAllocs] = event_count_t'(top_reg_events_i.itp_alloc);
+    event_count[CntItpAllocFails] = event_count_t'(top_reg_events_i.itp_alloc_fail);
+    event_count[CntItpUsefulResets] = event_count_t'(top_reg_events_i.itp_useful_reset);
+    event_count[CntPfProbes] = event_count_t'(top_reg_events_i.pf.probe);
+    event_count[CntPfPresent] = event_count_t'(top_reg_events_i.pf.present);
+    event_count[CntPfNoXlate] = event_count_t'(top_reg_events_i.pf.no_xlate);
+    event_count[CntPfIssued] = event_count_t'(top_reg_events_i.mq.pf_issued);
+    event_count[CntPfFlushed] = event_count_t'(top_reg_events_i.mq.pf_flushed);
+    event_count[CntDemandMisses] = event_count_t'(top_reg_events_i.mq.demand_miss);
+    event_count[CntDemandLate] = event_count_t'(top_reg_events_i.mq.demand_late);
+    event_count[CntFillErrors] = event_count_t'(top_reg_events_i.mq.fill_error);
+    event_count[CntStaleDrops] = event_count_t'(top_reg_events_i.mq.stale_drop);
+    event_count[CntFillProtocolErrors] = event_count_t'(top_reg_events_i.mq.fill_protocol_error);
   end
 
   // Register the events first, so every counter adds from flops. Events of a
@@ -405,7 +446,7 @@ module dbp_regs
   // Step the counters
 
   for (genvar n = 0; n < NumCounters; n++) begin : g_counter
-    logic [SlotCountWidth:0] low_sum;
+    logic [EventCountWidth:0] low_sum;
     lo_upper_t lo_upper;
     lo_upper_t lo_upper_next;
     logic hi_carry;
@@ -414,14 +455,14 @@ module dbp_regs
 
     // Add the count to the low bits only and let its carry select the
     // incremented upper bits and high half, which are formed from flops
-    assign low_sum = {1'b0, counter_q[n].lo[SlotCountWidth-1:0]} + {1'b0, event_q[n]};
-    assign lo_upper = counter_q[n].lo[CounterHalfWidth-1:SlotCountWidth];
-    assign lo_upper_next = low_sum[SlotCountWidth] ? lo_upper + lo_upper_t'(1) : lo_upper;
-    assign hi_carry = low_sum[SlotCountWidth] & (&lo_upper);
+    assign low_sum = {1'b0, counter_q[n].lo[EventCountWidth-1:0]} + {1'b0, event_q[n]};
+    assign lo_upper = counter_q[n].lo[CounterHalfWidth-1:EventCountWidth];
+    assign lo_upper_next = low_sum[EventCountWidth] ? lo_upper + lo_upper_t'(1) : lo_upper;
+    assign hi_carry = low_sum[EventCountWidth] & (&lo_upper);
     assign hi_next = hi_carry ? counter_q[n].hi + counter_half_t'(1) : counter_q[n].hi;
 
     assign counter_sum[n].hi = hi_next;
-    assign counter_sum[n].lo = {lo_upper_next, low_sum[SlotCountWidth-1:0]};
+    assign counter_sum[n].lo = {lo_upper_next, low_sum[EventCountWidth-1:0]};
     assign counter_en = counter_clear | (event_q[n] != '0);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,9 +5,9 @@ module dbp_regs_checker
 #(
     localparam int unsigned RegAddrWidth = 12,
     localparam int unsigned RegDataWidth = 32,
-    localparam int unsigned NumCounters  = 24,
+    localparam int unsigned NumCounters  = 34,
     localparam int unsigned CounterWidth = 64,
-    localparam int unsigned NumErrPorts  = 2
+    localparam int unsigned NumErrPorts  = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,11 +22,13 @@ module dbp_regs_checker
     input logic                          apb_pready_o,
     input logic                          apb_pslverr_o,
     input ctrl_en_t                      reg_pred_en_o,
+    input logic                          reg_pf_en_o,
     input logic                          reg_sweep_flush_o,
     input logic                          sweep_reg_busy_i,
     input logic                          pred_reg_running_i,
     input events_t                       top_reg_events_i,
     input err_event_t                    ftq_reg_err_i,
+    input fill_err_t                     mq_reg_err_i,
 
     // Register state, counters as a read would see them
     input logic                        freeze_q,
@@ -50,9 +52,11 @@ module dbp_regs_checker
 
   localparam int unsigned CmdFlushBit = 0;
   localparam int unsigned CmdClearBit = 1;
+  localparam int unsigned CtrlPfEnBit = 5;
   localparam int unsigned CtrlFreezeBit = 8;
   localparam int unsigned ErrRedirect = 0;
   localparam int unsigned ErrCommit = 1;
+  localparam int unsigned ErrFill = 2;
 
   // Counter number of a counter address, or NumCounters when there is none
   function automatic int unsigned counter_of(reg_addr_t addr);
@@ -91,7 +95,18 @@ module dbp_regs_checker
       20: return counter_t'(events.itp_provided);
       21: return counter_t'(events.itp_alloc);
       22: return counter_t'(events.itp_alloc_fail);
-      default: return counter_t'(events.itp_useful_reset);
+      23: return counter_t'(events.itp_useful_reset);
+      24: return counter_t'(events.pf.probe);
+      25: return counter_t'(events.pf.present);
+      26: return counter_t'(events.pf.no_xlate);
+      27: return counter_t'(events.mq.pf_issued);
+      28: return counter_t'(events.mq.pf_flushed);
+      29: return counter_t'(events.mq.demand_miss);
+      30: return counter_t'(events.mq.demand_late);
+      31: return counter_t'(events.mq.fill_error);
+      32: return counter_t'(events.mq.stale_drop);
+      33: return counter_t'(events.mq.fill_protocol_error);
+      default: return '0;
     endcase
   endfunction
 
@@ -134,6 +149,8 @@ module dbp_regs_checker
 
   assign err_report[ErrRedirect] = ftq_reg_err_i.redirect;
   assign err_report[ErrCommit] = ftq_reg_err_i.commit;
+  assign err_report[ErrFill].valid = mq_reg_err_i.valid;
+  assign err_report[ErrFill].idx = ftq_idx_t'(mq_reg_err_i.id);
   assign err_clear = {NumErrPorts{err_write}} & apb_pwdata_i[NumErrPorts-1:0];
 
   // Expected index captures
@@ -174,7 +191,8 @@ module dbp_regs_checker
   // value in the first cycle out of reset
   a_reset_drops_transfer: assert property (
     disable iff (1'b0) $past(in_reset) && !in_reset
-    |-> reg_pred_en_o == '1 && !freeze_q && err_q == '0 && hold_q == '0 && !reg_sweep_flush_o)
+    |-> reg_pred_en_o == '1 && reg_pf_en_o && !freeze_q && err_q == '0 && hold_q == '0
+        && !reg_sweep_flush_o)
   else $error("register changed by a transfer in reset");
 
   a_setup_then_access: assert property (
@@ -208,16 +226,18 @@ module dbp_regs_checker
   a_ctrl_write: assert property (
     ctrl_write
     |=> reg_pred_en_o == $past(apb_pwdata_i[$bits(ctrl_en_t)-1:0])
+        && reg_pf_en_o == $past(apb_pwdata_i[CtrlPfEnBit])
         && freeze_q == $past(apb_pwdata_i[CtrlFreezeBit]))
   else $error("CTRL write not applied");
 
   a_ctrl_keep: assert property (
-    !ctrl_write |=> reg_pred_en_o == $past(reg_pred_en_o) && freeze_q == $past(freeze_q))
+    !ctrl_write |=> reg_pred_en_o == $past(reg_pred_en_o) && reg_pf_en_o == $past(reg_pf_en_o)
+        && freeze_q == $past(freeze_q))
   else $error("CTRL changed without a write");
 
   a_read_ctrl: assert property (
     read_done && $past(setup) && apb_paddr_i == AddrCtrl
-    |-> apb_prdata_o == {23'b0, $past(freeze_q), 3'b0, $past(reg_pred_en_o)})
+    |-> apb_prdata_o == {23'b0, $past(freeze_q), 2'b0, $past(reg_pf_en_o), $past(reg_pred_en_o)})
   else $error("CTRL reads %08h", apb_prdata_o);
 
   // Table flush
@@ -298,10 +318,16 @@ module dbp_regs_checker
       err_report[port].valid && err_clear[port] && err_q[port]);
   end
 
+  // The fill ID is narrower than the index flops that hold it
+  a_fill_id_width: assert property (
+    (err_idx_q[ErrFill] >> $bits(mq_id_t)) == '0)
+  else $error("ERR.FILL_ID holds bits above the ID width");
+
   a_read_err: assert property (
     read_done && $past(setup) && apb_paddr_i == AddrErr
-    |-> apb_prdata_o == {10'b0, $past(err_idx_q[ErrCommit]), 2'b0,
-                         $past(err_idx_q[ErrRedirect]), 6'b0, $past(err_q)})
+    |-> apb_prdata_o == {4'b0, $past(err_idx_q[ErrFill][$bits(mq_id_t)-1:0]), 2'b0,
+                         $past(err_idx_q[ErrCommit]), 2'b0, $past(err_idx_q[ErrRedirect]),
+                         5'b0, $past(err_q)})
   else $error("ERR reads %08h", apb_prdata_o);
 
   // Cases the tests must reach
@@ -317,6 +343,10 @@ module dbp_regs_checker
   c_frozen_event: cover property (freeze_q && top_reg_events_i.block);
 
   c_two_slots: cover property (top_reg_events_i.tage_alloc == slot_count_t'(2));
+
+  c_fill_error: cover property (mq_reg_err_i.valid && !err_q[ErrFill]);
+
+  c_many_flushed: cover property (top_reg_events_i.mq.pf_flushed > mq_count_t'(2));
 
   // verilog_format: on
 
@@ -334,11 +364,13 @@ bind dbp_regs dbp_regs_checker u_regs_checker (
     .apb_pready_o      (apb_pready_o),
     .apb_pslverr_o     (apb_pslverr_o),
     .reg_pred_en_o     (reg_pred_en_o),
+    .reg_pf_en_o       (reg_pf_en_o),
     .reg_sweep_flush_o (reg_sweep_flush_o),
     .sweep_reg_busy_i  (sweep_reg_busy_i),
     .pred_reg_running_i(pred_reg_running_i),
     .top_reg_events_i  (top_reg_events_i),
     .ftq_reg_err_i     (ftq_reg_err_i),
+    .mq_reg_err_i      (mq_reg_err_i),
     .freeze_q          (freeze_q),
     .err_q             (err_q),
     .err_idx_q         (err_idx_q),

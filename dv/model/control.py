@@ -19,9 +19,10 @@ CTRL_TAGE_EN = 1 << 1
 CTRL_LOOP_EN = 1 << 2
 CTRL_RAS_EN = 1 << 3
 CTRL_ITP_EN = 1 << 4
+CTRL_PF_EN = 1 << 5
 CTRL_FREEZE = 1 << 8
 CTRL_ENABLES = CTRL_UBTB_EN | CTRL_TAGE_EN | CTRL_LOOP_EN | CTRL_RAS_EN | CTRL_ITP_EN
-CTRL_RESET = CTRL_ENABLES
+CTRL_RESET = CTRL_ENABLES | CTRL_PF_EN
 
 # CMD fields
 CMD_FLUSH = 1 << 0
@@ -93,6 +94,18 @@ COUNTER_NAMES = (
         "ITP_ALLOC_FAILS",
         "ITP_USEFUL_RESETS",
     )
+    + (
+        "PF_PROBES",
+        "PF_PRESENT",
+        "PF_NO_XLATE",
+        "PF_ISSUED",
+        "PF_FLUSHED",
+        "DEMAND_MISSES",
+        "DEMAND_LATE",
+        "FILL_ERRORS",
+        "STALE_DROPS",
+        "FILL_PROTOCOL_ERRORS",
+    )
 )
 
 COUNTER_MASK = (1 << 64) - 1
@@ -114,6 +127,16 @@ EVENT_FIELDS = (
     ("itp_alloc", 1),
     ("itp_alloc_fail", 1),
     ("itp_useful_reset", 1),
+    ("pf_probe", 1),
+    ("pf_present", 1),
+    ("pf_no_xlate", 1),
+    ("mq_pf_issued", 1),
+    ("mq_pf_flushed", 5),
+    ("mq_demand_miss", 1),
+    ("mq_demand_late", 1),
+    ("mq_fill_error", 1),
+    ("mq_stale_drop", 1),
+    ("mq_fill_protocol_error", 1),
 )
 
 EVENT_WIDTH = sum(width for _, width in EVENT_FIELDS)
@@ -149,6 +172,16 @@ EVENT_COUNTERS = {
     "itp_alloc": "ITP_ALLOCS",
     "itp_alloc_fail": "ITP_ALLOC_FAILS",
     "itp_useful_reset": "ITP_USEFUL_RESETS",
+    "pf_probe": "PF_PROBES",
+    "pf_present": "PF_PRESENT",
+    "pf_no_xlate": "PF_NO_XLATE",
+    "mq_pf_issued": "PF_ISSUED",
+    "mq_pf_flushed": "PF_FLUSHED",
+    "mq_demand_miss": "DEMAND_MISSES",
+    "mq_demand_late": "DEMAND_LATE",
+    "mq_fill_error": "FILL_ERRORS",
+    "mq_stale_drop": "STALE_DROPS",
+    "mq_fill_protocol_error": "FILL_PROTOCOL_ERRORS",
 }
 ERROR_COUNTERS = {"redirect_error": "REDIRECT_ERRORS", "commit_error": "COMMIT_ERRORS"}
 

@@ -267,7 +267,7 @@ def test_untrained_commit_moves_only_the_stack():
 
 def test_counters():
     model = Predictor()
-    assert set(model.counters()) == set(COUNTER_NAMES) and len(COUNTER_NAMES) == 24
+    assert set(model.counters()) == set(COUNTER_NAMES) and len(COUNTER_NAMES) == 34
     model.start(Redirect(5, 0, CfiKind.RET, False, False, START))
     put(model, 4, CfiKind.COND, way=0)
     put(model, 9, CfiKind.COND, way=1)
