@@ -18,5 +18,7 @@ rtl/dbp_loop_train.sv
 rtl/dbp_loop.sv
 rtl/dbp_ras.sv
 rtl/dbp_ftq.sv
+rtl/dbp_pf.sv
+rtl/dbp_mq.sv
 rtl/dbp_regs.sv
 rtl/dbp_top.sv

@@ -33,7 +33,34 @@ module dbp_top
     input  logic [31:0] apb_pwdata_i,
     output logic [31:0] apb_prdata_o,
     output logic        apb_pready_o,
-    output logic        apb_pslverr_o
+    output logic        apb_pslverr_o,
+
+    // Instruction cache probe
+    output logic       bpu_ic_probe_valid_o,
+    input  logic       ic_bpu_probe_ready_i,
+    output vline_t     bpu_ic_probe_o,
+    input  logic       ic_bpu_probe_rsp_valid_i,
+    input  probe_rsp_t ic_bpu_probe_rsp_i,
+
+    // Demand miss from the instruction cache
+    input  logic   ic_bpu_miss_valid_i,
+    output logic   bpu_ic_miss_ready_o,
+    input  pline_t ic_bpu_miss_i,
+
+    // L2 requests and fills
+    output logic     bpu_l2_req_valid_o,
+    input  logic     l2_bpu_req_ready_i,
+    output l2_req_t  bpu_l2_req_o,
+    input  logic     l2_bpu_fill_valid_i,
+    output logic     bpu_l2_fill_ready_o,
+    input  l2_fill_t l2_bpu_fill_i,
+
+    // Instruction cache refill and invalidation
+    output logic    bpu_ic_refill_valid_o,
+    input  logic    ic_bpu_refill_ready_i,
+    output refill_t bpu_ic_refill_o,
+    input  logic    ic_bpu_inval_valid_i,
+    output logic    bpu_ic_inval_ready_o
 );
 
   logic rst_n;
@@ -43,6 +70,7 @@ module dbp_top
   sweep_row_t sweep_row;
 
   ctrl_en_t reg_pred_en;
+  logic reg_pf_en;
   logic reg_sweep_flush;
   logic pred_reg_running;
 
@@ -73,6 +101,20 @@ module dbp_top
   logic ftq_redirect_taken;
   cfi_kind_e ftq_redirect_kind;
   logic ftq_commit_taken;
+  ftq_scan_ptrs_t ftq_pf_ptrs;
+  ftq_idx_t pf_ftq_rd_idx;
+  ftq_scan_entry_t ftq_pf_rd_entry;
+  ftq_release_t ftq_mq_release;
+
+  pf_line_t pf_mq_line;
+  logic [1:0] pf_mq_inflight;
+  logic pf_mq_due;
+  logic mq_pf_room;
+  logic mq_pf_inval;
+  pf_events_t pf_reg_events;
+  ftq_idx_t pf_trace_probe_idx;
+  mq_events_t mq_reg_events;
+  fill_err_t mq_reg_err;
 
   hist_bits_t pred_hist_s0_bits;
   hist_snap_t hist_pred_s0_snap;
@@ -159,11 +201,13 @@ module dbp_top
       .apb_pready_o      (apb_pready_o),
       .apb_pslverr_o     (apb_pslverr_o),
       .reg_pred_en_o     (reg_pred_en),
+      .reg_pf_en_o       (reg_pf_en),
       .reg_sweep_flush_o (reg_sweep_flush),
       .sweep_reg_busy_i  (sweep_busy),
       .pred_reg_running_i(pred_reg_running),
       .top_reg_events_i  (events),
-      .ftq_reg_err_i     (ftq_err)
+      .ftq_reg_err_i     (ftq_err),
+      .mq_reg_err_i      (mq_reg_err)
   );
 
   // Micro-BTB, next-PC select and stage control
@@ -375,7 +419,61 @@ module dbp_top
       .ftq_err_o               (ftq_err),
       .ftq_redirect_taken_o    (ftq_redirect_taken),
       .ftq_redirect_kind_o     (ftq_redirect_kind),
-      .ftq_commit_taken_o      (ftq_commit_taken)
+      .ftq_commit_taken_o      (ftq_commit_taken),
+      .ftq_pf_ptrs_o           (ftq_pf_ptrs),
+      .pf_ftq_rd_idx_i         (pf_ftq_rd_idx),
+      .ftq_pf_rd_entry_o       (ftq_pf_rd_entry),
+      .ftq_mq_release_o        (ftq_mq_release)
+  );
+
+  // Instruction prefetch scan
+  dbp_pf u_pf (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .reg_pf_en_i             (reg_pf_en),
+      .ftq_pf_ptrs_i           (ftq_pf_ptrs),
+      .pf_ftq_rd_idx_o         (pf_ftq_rd_idx),
+      .ftq_pf_rd_entry_i       (ftq_pf_rd_entry),
+      .bpu_ic_probe_valid_o    (bpu_ic_probe_valid_o),
+      .ic_bpu_probe_ready_i    (ic_bpu_probe_ready_i),
+      .bpu_ic_probe_o          (bpu_ic_probe_o),
+      .ic_bpu_probe_rsp_valid_i(ic_bpu_probe_rsp_valid_i),
+      .ic_bpu_probe_rsp_i      (ic_bpu_probe_rsp_i),
+      .pf_mq_line_o            (pf_mq_line),
+      .pf_mq_inflight_o        (pf_mq_inflight),
+      .pf_mq_due_o             (pf_mq_due),
+      .mq_pf_room_i            (mq_pf_room),
+      .mq_pf_inval_i           (mq_pf_inval),
+      .pf_reg_events_o         (pf_reg_events),
+      .pf_trace_probe_idx_o    (pf_trace_probe_idx)
+  );
+
+  // Instruction miss queue
+  dbp_mq u_mq (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .ic_bpu_miss_valid_i  (ic_bpu_miss_valid_i),
+      .bpu_ic_miss_ready_o  (bpu_ic_miss_ready_o),
+      .ic_bpu_miss_i        (ic_bpu_miss_i),
+      .pf_mq_line_i         (pf_mq_line),
+      .pf_mq_inflight_i     (pf_mq_inflight),
+      .pf_mq_due_i          (pf_mq_due),
+      .mq_pf_room_o         (mq_pf_room),
+      .mq_pf_inval_o        (mq_pf_inval),
+      .ftq_mq_release_i     (ftq_mq_release),
+      .bpu_l2_req_valid_o   (bpu_l2_req_valid_o),
+      .l2_bpu_req_ready_i   (l2_bpu_req_ready_i),
+      .bpu_l2_req_o         (bpu_l2_req_o),
+      .l2_bpu_fill_valid_i  (l2_bpu_fill_valid_i),
+      .bpu_l2_fill_ready_o  (bpu_l2_fill_ready_o),
+      .l2_bpu_fill_i        (l2_bpu_fill_i),
+      .bpu_ic_refill_valid_o(bpu_ic_refill_valid_o),
+      .ic_bpu_refill_ready_i(ic_bpu_refill_ready_i),
+      .bpu_ic_refill_o      (bpu_ic_refill_o),
+      .ic_bpu_inval_valid_i (ic_bpu_inval_valid_i),
+      .bpu_ic_inval_ready_o (bpu_ic_inval_ready_o),
+      .mq_reg_events_o      (mq_reg_events),
+      .mq_reg_err_o         (mq_reg_err)
   );
 
   // Decode the kind of a taken redirect
@@ -404,27 +502,33 @@ module dbp_top
     events.itp_alloc         = itp_alloc;
     events.itp_alloc_fail    = itp_alloc_fail;
     events.itp_useful_reset  = itp_useful_reset;
+    events.pf                = pf_reg_events;
+    events.mq                = mq_reg_events;
   end
 
   // Observation points
   always_comb begin
-    trace             = '0;
-    trace.s0_fire     = pred_ftq_s0_fire;
-    trace.s0_idx      = ftq_pred_idx;
-    trace.s2_override = pred_ftq_s2.valid & pred_ftq_s2.mismatch;
-    trace.s3_valid    = pred_ftq_s3.valid;
-    trace.s3_idx      = pred_ftq_s3.idx;
-    trace.s3_final    = pred_ftq_s3.final_pred;
-    trace.s3_obs      = pred_obs_s3;
-    trace.u2_valid    = ftq_upd_u2_valid;
-    trace.u2_idx      = ftq_upd_u2_idx;
-    trace.u3_valid    = ftq_upd_u3_valid;
-    trace.u3_idx      = ftq_upd_u3_idx;
-    trace.sweep_busy  = sweep_busy;
-    trace.err         = ftq_err;
-    trace.events      = events;
-    trace.ras_top     = ras_top;
-    trace.ras_count   = ras_count;
+    trace              = '0;
+    trace.s0_fire      = pred_ftq_s0_fire;
+    trace.s0_idx       = ftq_pred_idx;
+    trace.s2_override  = pred_ftq_s2.valid & pred_ftq_s2.mismatch;
+    trace.s3_valid     = pred_ftq_s3.valid;
+    trace.s3_idx       = pred_ftq_s3.idx;
+    trace.s3_final     = pred_ftq_s3.final_pred;
+    trace.s3_obs       = pred_obs_s3;
+    trace.u2_valid     = ftq_upd_u2_valid;
+    trace.u2_idx       = ftq_upd_u2_idx;
+    trace.u3_valid     = ftq_upd_u3_valid;
+    trace.u3_idx       = ftq_upd_u3_idx;
+    trace.sweep_busy   = sweep_busy;
+    trace.err          = ftq_err;
+    trace.events       = events;
+    trace.ras_top      = ras_top;
+    trace.ras_count    = ras_count;
+    trace.pf_probe     = bpu_ic_probe_valid_o & ic_bpu_probe_ready_i;
+    trace.pf_probe_idx = pf_trace_probe_idx;
+    trace.ftq_release  = ftq_mq_release;
+    trace.scan_ptrs    = ftq_pf_ptrs;
   end
 
 endmodule

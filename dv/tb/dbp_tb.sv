@@ -54,44 +54,88 @@ module dbp_tb
     output logic        apb_pready_o,
     output logic        apb_pslverr_o,
 
+    // Instruction cache probe
+    output logic                  probe_valid_o,
+    input  logic                  probe_ready_i,
+    output logic [VlineWidth-1:0] probe_vline_o,
+    input  logic                  probe_rsp_valid_i,
+    input  logic [           1:0] probe_rsp_outcome_i,
+    input  logic [PlineWidth-1:0] probe_rsp_pline_i,
+
+    // Demand miss
+    input  logic                  miss_valid_i,
+    output logic                  miss_ready_o,
+    input  logic [PlineWidth-1:0] miss_pline_i,
+
+    // L2 requests and fills
+    output logic                  l2_req_valid_o,
+    input  logic                  l2_req_ready_i,
+    output logic [PlineWidth-1:0] l2_req_pline_o,
+    output logic [ MqIdWidth-1:0] l2_req_id_o,
+    output logic                  l2_req_prefetch_o,
+    input  logic                  fill_valid_i,
+    output logic                  fill_ready_o,
+    input  logic [ MqIdWidth-1:0] fill_id_i,
+    input  logic [ BeatWidth-1:0] fill_data_i,
+    input  logic                  fill_last_i,
+    input  logic                  fill_error_i,
+
+    // Refill and invalidation
+    output logic                  refill_valid_o,
+    input  logic                  refill_ready_i,
+    output logic [PlineWidth-1:0] refill_pline_o,
+    output logic                  refill_beat_o,
+    output logic [ BeatWidth-1:0] refill_data_o,
+    output logic                  refill_last_o,
+    output logic                  refill_error_o,
+    output logic                  refill_demand_o,
+    input  logic                  inval_valid_i,
+    output logic                  inval_ready_o,
+
     // Observation points
-    output logic                              trace_s0_fire_o,
-    output logic          [  FtqIdxWidth-1:0] trace_s0_idx_o,
-    output logic                              trace_s2_override_o,
-    output logic                              trace_s3_valid_o,
-    output logic          [  FtqIdxWidth-1:0] trace_s3_idx_o,
-    output logic          [      PcWidth-1:0] trace_s3_start_pc_o,
-    output logic          [      PcWidth-1:0] trace_s3_next_pc_o,
-    output logic          [  OffsetWidth-1:0] trace_s3_end_offset_o,
-    output logic                              trace_s3_taken_o,
-    output logic          [              1:0] trace_s3_hist_count_o,
-    output logic          [     NumSlots-1:0] trace_s3_hist_bits_o,
-    output logic                              trace_s3_slot0_valid_o,
-    output logic          [  OffsetWidth-1:0] trace_s3_slot0_offset_o,
-    output logic          [              2:0] trace_s3_slot0_kind_o,
-    output logic                              trace_s3_slot0_taken_o,
-    output logic                              trace_s3_slot1_valid_o,
-    output logic          [  OffsetWidth-1:0] trace_s3_slot1_offset_o,
-    output logic          [              2:0] trace_s3_slot1_kind_o,
-    output logic                              trace_s3_slot1_taken_o,
-    output logic                              trace_u2_valid_o,
-    output logic          [  FtqIdxWidth-1:0] trace_u2_idx_o,
-    output logic                              trace_u3_valid_o,
-    output logic          [  FtqIdxWidth-1:0] trace_u3_idx_o,
-    output logic                              trace_sweep_busy_o,
-    output logic                              trace_err_redirect_valid_o,
-    output logic          [  FtqIdxWidth-1:0] trace_err_redirect_idx_o,
-    output logic                              trace_err_commit_valid_o,
-    output logic          [  FtqIdxWidth-1:0] trace_err_commit_idx_o,
-    output folds_t                            trace_s3_folds_o,
-    output itp_folds_t                        trace_s3_itp_folds_o,
-    output path_t                             trace_s3_path_o,
-    output logic                              trace_s3_ras_valid_o,
-    output logic          [      PcWidth-1:0] trace_s3_ras_top_o,
-    output logic          [     NumSlots-1:0] trace_s3_loop_used_o,
-    output events_t                           trace_events_o,
-    output logic          [      PcWidth-1:0] trace_ras_top_o,
-    output logic          [RasCountWidth-1:0] trace_ras_count_o
+    output logic                           trace_s0_fire_o,
+    output logic       [  FtqIdxWidth-1:0] trace_s0_idx_o,
+    output logic                           trace_s2_override_o,
+    output logic                           trace_s3_valid_o,
+    output logic       [  FtqIdxWidth-1:0] trace_s3_idx_o,
+    output logic       [      PcWidth-1:0] trace_s3_start_pc_o,
+    output logic       [      PcWidth-1:0] trace_s3_next_pc_o,
+    output logic       [  OffsetWidth-1:0] trace_s3_end_offset_o,
+    output logic                           trace_s3_taken_o,
+    output logic       [              1:0] trace_s3_hist_count_o,
+    output logic       [     NumSlots-1:0] trace_s3_hist_bits_o,
+    output logic                           trace_s3_slot0_valid_o,
+    output logic       [  OffsetWidth-1:0] trace_s3_slot0_offset_o,
+    output logic       [              2:0] trace_s3_slot0_kind_o,
+    output logic                           trace_s3_slot0_taken_o,
+    output logic                           trace_s3_slot1_valid_o,
+    output logic       [  OffsetWidth-1:0] trace_s3_slot1_offset_o,
+    output logic       [              2:0] trace_s3_slot1_kind_o,
+    output logic                           trace_s3_slot1_taken_o,
+    output logic                           trace_u2_valid_o,
+    output logic       [  FtqIdxWidth-1:0] trace_u2_idx_o,
+    output logic                           trace_u3_valid_o,
+    output logic       [  FtqIdxWidth-1:0] trace_u3_idx_o,
+    output logic                           trace_sweep_busy_o,
+    output logic                           trace_err_redirect_valid_o,
+    output logic       [  FtqIdxWidth-1:0] trace_err_redirect_idx_o,
+    output logic                           trace_err_commit_valid_o,
+    output logic       [  FtqIdxWidth-1:0] trace_err_commit_idx_o,
+    output folds_t                         trace_s3_folds_o,
+    output itp_folds_t                     trace_s3_itp_folds_o,
+    output path_t                          trace_s3_path_o,
+    output logic                           trace_s3_ras_valid_o,
+    output logic       [      PcWidth-1:0] trace_s3_ras_top_o,
+    output logic       [     NumSlots-1:0] trace_s3_loop_used_o,
+    output events_t                        trace_events_o,
+    output logic       [      PcWidth-1:0] trace_ras_top_o,
+    output logic       [RasCountWidth-1:0] trace_ras_count_o,
+    output logic       [  FtqIdxWidth-1:0] trace_pf_probe_idx_o,
+    output logic                           trace_release_valid_o,
+    output logic       [  FtqIdxWidth-1:0] trace_release_first_o,
+    output logic       [  FtqPtrWidth-1:0] trace_release_count_o,
+    output logic       [  FtqPtrWidth-1:0] trace_fetch_ptr_o,
+    output logic       [  FtqPtrWidth-1:0] trace_final_ptr_o
     /* verilator public_off */
 );
 
@@ -100,12 +144,16 @@ module dbp_tb
   commit_t     commit;
   trace_t      trace;
   final_pred_t final_pred;
+  probe_rsp_t  probe_rsp;
+  l2_req_t     l2_req;
+  l2_fill_t    l2_fill;
+  refill_t     refill;
 
   // Hold the design's clock low until the first falling edge of clk_i. A
   // random initial value of clk_i would otherwise give a clock edge at time
   // zero, before any input is driven, and fire the bound checkers there.
-  logic dut_clk;
-  bit   clock_running;
+  logic        dut_clk;
+  bit          clock_running;
 
   initial clock_running = 1'b0;
 
@@ -137,6 +185,20 @@ module dbp_tb
     commit.taken_cfi.kind   = cfi_kind_e'(commit_cfi_kind_i);
     commit.taken_cfi.rvc    = commit_cfi_rvc_i;
     commit.taken_cfi.target = commit_cfi_target_i;
+  end
+
+  always_comb begin
+    probe_rsp         = '0;
+    probe_rsp.outcome = probe_outcome_e'(probe_rsp_outcome_i);
+    probe_rsp.pline   = probe_rsp_pline_i;
+  end
+
+  always_comb begin
+    l2_fill       = '0;
+    l2_fill.id    = fill_id_i;
+    l2_fill.data  = fill_data_i;
+    l2_fill.last  = fill_last_i;
+    l2_fill.error = fill_error_i;
   end
 
   // Outputs of the RTL
@@ -171,7 +233,26 @@ module dbp_tb
       .apb_pwdata_i            (apb_pwdata_i),
       .apb_prdata_o            (rtl_apb_prdata),
       .apb_pready_o            (rtl_apb_pready),
-      .apb_pslverr_o           (rtl_apb_pslverr)
+      .apb_pslverr_o           (rtl_apb_pslverr),
+      .bpu_ic_probe_valid_o    (probe_valid_o),
+      .ic_bpu_probe_ready_i    (probe_ready_i),
+      .bpu_ic_probe_o          (probe_vline_o),
+      .ic_bpu_probe_rsp_valid_i(probe_rsp_valid_i),
+      .ic_bpu_probe_rsp_i      (probe_rsp),
+      .ic_bpu_miss_valid_i     (miss_valid_i),
+      .bpu_ic_miss_ready_o     (miss_ready_o),
+      .ic_bpu_miss_i           (miss_pline_i),
+      .bpu_l2_req_valid_o      (l2_req_valid_o),
+      .l2_bpu_req_ready_i      (l2_req_ready_i),
+      .bpu_l2_req_o            (l2_req),
+      .l2_bpu_fill_valid_i     (fill_valid_i),
+      .bpu_l2_fill_ready_o     (fill_ready_o),
+      .l2_bpu_fill_i           (l2_fill),
+      .bpu_ic_refill_valid_o   (refill_valid_o),
+      .ic_bpu_refill_ready_i   (refill_ready_i),
+      .bpu_ic_refill_o         (refill),
+      .ic_bpu_inval_valid_i    (inval_valid_i),
+      .bpu_ic_inval_ready_o    (inval_ready_o)
   );
 
 `ifdef DBP_NETLIST
@@ -228,6 +309,17 @@ module dbp_tb
   assign req_taken_o                = fetch_req.taken;
   assign req_next_pc_o              = fetch_req.next_pc;
 
+  // Unpack the L2 request and the refill
+  assign l2_req_pline_o             = l2_req.pline;
+  assign l2_req_id_o                = l2_req.id;
+  assign l2_req_prefetch_o          = l2_req.prefetch;
+  assign refill_pline_o             = refill.pline;
+  assign refill_beat_o              = refill.beat;
+  assign refill_data_o              = refill.data;
+  assign refill_last_o              = refill.last;
+  assign refill_error_o             = refill.error;
+  assign refill_demand_o            = refill.demand;
+
   // Unpack the observation points
   assign trace                      = u_dut.trace;
   assign final_pred                 = trace.s3_final;
@@ -269,5 +361,11 @@ module dbp_tb
   assign trace_events_o             = trace.events;
   assign trace_ras_top_o            = trace.ras_top;
   assign trace_ras_count_o          = trace.ras_count;
+  assign trace_pf_probe_idx_o       = trace.pf_probe_idx;
+  assign trace_release_valid_o      = trace.ftq_release.valid;
+  assign trace_release_first_o      = trace.ftq_release.first;
+  assign trace_release_count_o      = trace.ftq_release.count;
+  assign trace_fetch_ptr_o          = trace.scan_ptrs.fetch_ptr;
+  assign trace_final_ptr_o          = trace.scan_ptrs.final_ptr;
 
 endmodule
