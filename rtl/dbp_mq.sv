@@ -317,6 +317,7 @@ module dbp_mq
   logic fill_known;
   id_t fill_entry;
   state_e fill_state;
+  logic fill_unasked;
   logic fill_legal;
   logic fill_bad;
 
@@ -326,7 +327,10 @@ module dbp_mq
   assign fill_known = 32'(l2_bpu_fill_i.id) < Entries;
   assign fill_entry = id_t'(l2_bpu_fill_i.id);
   assign fill_state = entry_q[fill_entry].state;
-  assign fill_legal = fill_fire && fill_known
+  // The L2 cannot answer the request it has not taken yet
+  assign fill_unasked = req_valid_q && req_q.id == l2_bpu_fill_i.id;
+
+  assign fill_legal = fill_fire && fill_known && !fill_unasked
                    && ((fill_state == StateIssued && !l2_bpu_fill_i.last)
                        || (fill_state == StateFill1 && l2_bpu_fill_i.last));
   assign fill_bad = fill_fire && !fill_legal;

@@ -276,6 +276,7 @@ class MqModel:
         self.last_freed = freed
 
         # Issue
+        presented = self.request
         taken = self.request is not None and inp.req_ready
         if taken and self.request[2]:
             events["pf_issued"] = 1
@@ -297,7 +298,11 @@ class MqModel:
         if inp.fill_valid and out.fill_ready:
             number = inp.fill_id
             state = cur[number].state if number < self.size else None
-            if state == ISSUED and not inp.fill_last:
+            unasked = presented is not None and presented[1] == number
+            if unasked:
+                events["fill_protocol_error"] = 1
+                err = inp.fill_id
+            elif state == ISSUED and not inp.fill_last:
                 pushed = Beat(number, 0, inp.fill_data, False, bool(inp.fill_error))
                 nxt[number].state = FILL1
                 nxt[number].error = cur[number].error or bool(inp.fill_error)
