@@ -17,9 +17,12 @@ dv/checkers/dbp_loop_train_checker.sv
 dv/checkers/dbp_loop_checker.sv
 dv/checkers/dbp_ras_checker.sv
 dv/checkers/dbp_ftq_checker.sv
+dv/checkers/dbp_pf_checker.sv
+dv/checkers/dbp_mq_checker.sv
 dv/checkers/dbp_regs_checker.sv
 dv/checkers/dbp_top_checker.sv
 dv/checkers/dbp_queue_checker.sv
+dv/checkers/dbp_mem_port_checker.sv
 
 // Testbench monitors
 dv/tb/dbp_tb_ram_reads.sv

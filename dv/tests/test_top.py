@@ -54,7 +54,7 @@ RANDOM_INIT = ["+verilator+rand+reset+2", "+verilator+seed+305"]
 
 # CTRL of cases whose rounds rely on an indirect jump that takes the BTB's last
 # target, written during the sweep after reset: the ITP off, the rest as after reset
-ITP_OFF = "0x0f"
+ITP_OFF = "0x2f"
 CASE_CTRL = {
     "directed-alloc_fail-212": ITP_OFF,
     "counters_model-alloc_fail-708": ITP_OFF,
@@ -111,7 +111,7 @@ CASES = [
     ("queue_full", "tight_loop", 10000, 302, [], ["redirect_waits_for_commit"]),
     ("queue_full", "random:22", 15000, 306, [], []),
     ("queue_full", "recursion", 12000, 307, [], ["redirect_queue_full_deep_stack"]),
-    ("queue_full", "itp_switch", 12000, 308, [], ["redirect_queue_full_indirect"]),
+    ("queue_full", "itp_switch", 24000, 308, [], ["redirect_queue_full_indirect"]),
     ("back_to_back", "random:23", 15000, 303, [], []),
     ("back_to_back", "itp_fptr", 12000, 309, [], ["redirect_back_to_back_indirect"]),
     ("reset_traffic", "random:24", 16000, 304, [], []),
@@ -136,6 +136,18 @@ CASES = [
         ["flush_indirect_in_flight", "flush_indirect_live", "flush_commit_untrained_indirect"],
     ),
 ]
+
+
+# Cases that time a single event against the blocks in flight, where fetch
+# keeps its own backpressure and does not wait for its cache misses. The
+# cache still raises and checks every demand miss.
+CASE_MEMORY = {
+    "counters_model-alloc_fail-708": "no_stall",
+    "useful_reset-useful_reset-905": "no_stall",
+    "slot_events-alloc_fail_two_slots-906": "no_stall",
+    "useful_reset-itp_useful_reset-1208": "no_stall",
+    "meetings-random51-1101": "no_stall",
+}
 
 
 def case_name(test, program, seed, suffix=""):
@@ -218,6 +230,7 @@ def run_case(runner, module, test, program, cycles, seed, suffix="", plusargs=()
             "TOP_SEED": str(seed),
             "TOP_REQUIRE": ",".join(cover),
             "TOP_START_CTRL": CASE_CTRL.get(name, ""),
+            "TOP_MEMORY": CASE_MEMORY.get(name, ""),
             **(env or {}),
         },
         timescale=("1ns", "1ps"),

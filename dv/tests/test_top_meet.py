@@ -10,7 +10,7 @@ CASES = [
     ("meetings", "random:54", 15000, 1105, []),
     ("last_entry", "tight_loop", 10000, 1103, []),
     ("flush_edges", "random:53", 12000, 1104, []),
-    ("itp_rows", "itp_same_row", 12000, 1106, []),
+    ("itp_rows", "itp_same_row", 24000, 1106, []),
 ]
 
 

@@ -51,8 +51,9 @@ def test_register_header():
         "DBP_CNT_BASE": top_regs.COUNTER_BASE,
         "DBP_CNT_STRIDE": 8,
         "DBP_ID_VALUE": top_regs.ID_VALUE,
-        "DBP_CTRL_RESET": top_regs.CTRL_ENABLES,
+        "DBP_CTRL_RESET": top_regs.CTRL_RESET,
         "DBP_STATUS_RESET": top_regs.STATUS_BUSY,
+        "DBP_CTRL_PF_EN_SHIFT": 5,
         "DBP_CTRL_FREEZE_SHIFT": 8,
         "DBP_CMD_FLUSH_SHIFT": 0,
         "DBP_CMD_CLEAR_SHIFT": 1,
@@ -60,8 +61,10 @@ def test_register_header():
         "DBP_STATUS_RUNNING_SHIFT": 1,
         "DBP_ERR_REDIRECT_SHIFT": 0,
         "DBP_ERR_COMMIT_SHIFT": 1,
+        "DBP_ERR_FILL_SHIFT": 2,
         "DBP_ERR_REDIRECT_IDX_SHIFT": top_regs.ERR_REDIRECT_SHIFT,
         "DBP_ERR_COMMIT_IDX_SHIFT": top_regs.ERR_COMMIT_SHIFT,
+        "DBP_ERR_FILL_ID_SHIFT": top_regs.ERR_FILL_SHIFT,
         "DBP_CNT_COUNT": len(top_regs.COUNTER_NAMES),
     }
     for part, shift in (("UBTB", 0), ("TAGE", 1), ("LOOP", 2), ("RAS", 3), ("ITP", 4)):
@@ -99,8 +102,10 @@ def test_register_header_redirect_counters(tmp_path):
 
 def test_register_map_of_model():
     """The reference model counts the counters in the order of the register map."""
-    from model.control import COUNTER_NAMES
+    from model.control import COUNTER_NAMES, CTRL_RESET
 
     assert tuple(COUNTER_NAMES) == top_regs.COUNTER_NAMES
+    assert CTRL_RESET == top_regs.CTRL_RESET
     assert max(top_regs.MAPPED) == top_regs.LAST_ADDRESS
-    assert top_regs.CTRL_ENABLES == 0x1F
+    assert top_regs.CTRL_ENABLES == 0x1F and top_regs.CTRL_RESET == 0x3F
+    assert top_regs.LAST_ADDRESS == 0x14C and top_regs.COUNTERS["FILL_PROTOCOL_ERRORS"] == 33

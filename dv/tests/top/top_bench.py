@@ -33,6 +33,7 @@ from model.itp import INDIRECT_KINDS, indirect_slot
 
 from top_apb import ApbAgent
 from top_backend import Backend, BenchError, Fetch, Knobs, make_rng
+from top_memory import Memory, MemoryFailure, MemoryKnobs
 from top_program import TruePath
 from top_scoreboard import DEEP_STACK, Mismatch, Scoreboard
 from top_signals import Drive
@@ -64,7 +65,7 @@ class Block:
 
 
 class Bench:
-    def __init__(self, program, seed, knobs, log):
+    def __init__(self, program, seed, knobs, log, memory_knobs=None):
         self.program = program
         self.seed = seed
         self.knobs = knobs
@@ -72,6 +73,8 @@ class Bench:
         self.path = TruePath(program, seed)
         self.fetch = Fetch(make_rng(seed, "fetch"), knobs)
         self.backend = Backend(make_rng(seed, "backend"), knobs, self.path)
+        self.memory = Memory(make_rng(seed, "icache"), make_rng(seed, "l2"), memory_knobs or MemoryKnobs(), log)
+        self.memory.cache.width_at = self.width_at
         self.rng = make_rng(seed, "bench")
         self.scoreboard = Scoreboard(log)
         self.apb = ApbAgent(log)
@@ -126,6 +129,7 @@ class Bench:
         self.cycle_events = Counter()
         self.counter_totals = Counter()
         self.event_totals = Counter()
+        self.memory_totals = Counter()
         self.seen_totals = Counter()
         self.counter_history = deque(maxlen=COUNTER_HISTORY)
 
@@ -138,11 +142,13 @@ class Bench:
         self._clear()
         self.scoreboard.reset()
         self.backend.restart()
+        self.memory.reset(cycle)
         self.log.info("cycle %d: reset asserted, %d blocks committed so far", cycle, self.backend.committed_blocks)
 
     def reset_released(self, cycle):
         self.phase = SWEEP
         self.release_cycle = cycle
+        self.memory.released(cycle)
         self.ready_cycle = cycle + 2 + SWEEP_ROWS
         self.start_payload = self._start_redirect()
         self.start_commit = self._illegal_commit()
@@ -155,10 +161,29 @@ class Bench:
     def step(self, cycle, sample, drive):
         self.apb.sample(cycle, sample.apb_pready, sample.apb_prdata, sample.apb_pslverr)
         try:
+            self.memory.check(cycle, sample.memory, drive.memory, sample.events)
             self._check(cycle, sample, drive)
-            return self._plan(cycle)
-        except (Mismatch, BenchError) as error:
+            following = self._plan(cycle)
+            following.memory = self.memory.plan(cycle)
+            return following
+        except (Mismatch, BenchError, MemoryFailure) as error:
             raise CheckFailure(str(error)) from None
+
+    @property
+    def icache(self):
+        return self.memory.cache
+
+    @property
+    def l2(self):
+        return self.memory.l2
+
+    def width_at(self, pc):
+        """Bytes of the instruction at a halfword address, or None where no instruction is known."""
+        inst = self.program.insts.get(pc)
+        if inst is not None:
+            return inst.size
+        width = getattr(self.path, "width_at", None)
+        return width(pc) if width is not None else None
 
     # Control register and commands, applied from the access cycle of each write
 
@@ -244,6 +269,10 @@ class Bench:
     def _check_events(self, cycle, s):
         expected = self.scoreboard.take_events(cycle)
         expected.update(self.cycle_events)
+        memory_events = self.memory.expected_events(cycle)
+        expected.update(memory_events)
+        for name, count in memory_events.items():
+            self.memory_totals[EVENT_COUNTERS[name]] += count
         seen = s.events
         for name, count in seen.items():
             self.seen_totals[name] += count
@@ -291,6 +320,7 @@ class Bench:
     def check_counts(self, cycle):
         """The event totals equal the model's counts since reset."""
         model = self.scoreboard.model.counters()
+        model.update({name: count & COUNTER_MASK for name, count in self.memory_totals.items()})
         wrong = [name for name in COUNTER_NAMES if model[name] != self.event_totals.get(name, 0) & COUNTER_MASK]
         if wrong:
             details = ", ".join(f"{name} model {model[name]} bench {self.event_totals.get(name, 0)}" for name in wrong)
@@ -404,8 +434,10 @@ class Bench:
     def _check_quiet(self, cycle, s, phase, events=True):
         if s.req_valid or s.flush_valid or s.s0_fire or s.s3_valid or s.u2_valid or s.u3_valid:
             self.fail(cycle, f"activity during {phase}")
-        if events and s.events:
-            self.fail(cycle, f"events {', '.join(s.events)} during {phase}")
+        # The prefetch ports work through the sweep, so their events are allowed there
+        shown = [name for name in s.events if phase == "reset" or not name.startswith(("pf_", "mq_"))]
+        if events and shown:
+            self.fail(cycle, f"events {', '.join(shown)} during {phase}")
         if phase == "reset" and (s.redirect_ready or s.commit_ready):
             self.fail(cycle, "ready high during reset")
 
@@ -445,6 +477,7 @@ class Bench:
             return
         self.fetch_seq += 1
         self.stats["requests"] += 1
+        self.memory.cache.fetch(cycle, request)
         self.backend.receive(cycle, seq, request)
 
     # Commits and redirects
@@ -831,7 +864,8 @@ class Bench:
         self.planned_commit = None
         if self.phase == RESET:
             return drive
-        drive.req_ready = self.fetch.ready(following)
+        # Fetch keeps its random backpressure and also waits for its own cache misses
+        drive.req_ready = self.fetch.ready(following) and not self.memory.cache.fetch_waiting
         if not self.started:
             if self.start_with_commit:
                 drive.commit = self.start_commit
@@ -944,6 +978,7 @@ class Bench:
                 lines.append(
                     f"first corrected request after {name}: {len(values)} cases, max {max(values)} cycles"
                 )
+        lines += self.memory.report()
         return lines
 
     def coverage(self):

@@ -8,15 +8,18 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from model import CMD_ADDR, CMD_FLUSH, CTRL_ADDR, CTRL_ENABLES, CTRL_FREEZE, CTRL_RESET, FTQ_DEPTH, PARTS, SWEEP_ROWS
-from model.control import ERR_ADDR, EVENT_COUNTERS, ID_ADDR, ID_VALUE
+from model.control import CTRL_PF_EN, ERR_ADDR, EVENT_COUNTERS, ID_ADDR, ID_VALUE
+from model.itp import indirect_slot
 from top_backend import Knobs
 from top_bench import RESET, CheckFailure, Bench
+from top_memory import MemoryFailure, MemoryKnobs
 from top_program import Program, random_program
 from top_signals import Drive, Ports
 
 CLOCK_PS = 1740
 PROGRESS_CYCLES = 5000
 STALL_LIMIT = 4000
+MEMORY_SETTLE_CYCLES = 1500
 
 
 def settings():
@@ -140,10 +143,30 @@ class Harness:
             await self.run(1)
         raise CheckFailure(f"cycle {self.cycle}: no {what} within {limit} cycles")
 
+    async def settle_memory(self, limit=MEMORY_SETTLE_CYCLES):
+        """Let the demand misses and lines in flight finish, with no new demand miss raised,
+        then check that every demand miss was answered."""
+        bench = self.bench
+        if bench.phase == RESET:
+            return
+        memory = bench.memory
+        memory.cache.quiesce = True
+        start = self.cycle
+        while not memory.idle() and self.cycle - start < limit:
+            await self.run(1)
+        memory.cache.quiesce = False
+        try:
+            memory.finish(self.cycle)
+        except MemoryFailure as failure:
+            self.log.error("%s", failure)
+            raise CheckFailure(str(failure)) from None
+        self.log.info("cycle %d: cache and L2 settled after %d cycles", self.cycle, self.cycle - start)
+
     async def drain(self, cycles=12):
         """Stop new transfers and let every expectation settle."""
         self.bench.quiet = True
         await self.run(cycles)
+        await self.settle_memory()
         self.bench.quiet = False
         bench = self.bench
         if bench.phase != RESET:
@@ -185,7 +208,8 @@ class Harness:
 def make_bench(dut, knobs=None, program=None):
     config = settings()
     program = program or load_program(config["program"])
-    bench = Bench(program, config["seed"], knobs or Knobs(), dut._log)
+    memory_knobs = MemoryKnobs(fetch_stall=os.environ.get("TOP_MEMORY") != "no_stall")
+    bench = Bench(program, config["seed"], knobs or Knobs(), dut._log, memory_knobs)
     bench.debug = bool(os.environ.get("TOP_DEBUG"))
     dut._log.info(
         "program %s (%d instructions), seed %d, %d cycles",
@@ -375,7 +399,7 @@ async def register_port(dut):
     pattern = 0xA5A5A5A5
     expected = {
         ID_ADDR: (ID_VALUE, ID_VALUE, False),
-        CTRL_ADDR: (CTRL_RESET, pattern & (CTRL_ENABLES | CTRL_FREEZE), False),
+        CTRL_ADDR: (CTRL_RESET, pattern & (CTRL_ENABLES | CTRL_PF_EN | CTRL_FREEZE), False),
         ERR_ADDR: (0, 0, False),
         0xFFC: (0, 0, True),
     }
@@ -460,6 +484,10 @@ async def enables(dut):
     harness.finish(required(*ENABLE_COVER, *extra))
 
 
+# Flushes tried for an indirect block in flight, and cycles waited for one before each
+INDIRECT_FLUSH_TRIES = 8
+INDIRECT_WAIT_CYCLES = 200
+
 FLUSH_COVER = (
     "flush_queue_full",
     "flush_redirect_in_sweep",
@@ -504,6 +532,18 @@ async def table_flush(dut):
     await harness.run(rng.randint(10, SWEEP_ROWS - 10))
     harness.apb.write(CMD_ADDR, CMD_FLUSH)
     await harness.run(SWEEP_ROWS + rng.randint(200, 600))
+
+    # Flush again with a block of an indirect slot in s1 to s3, where the case asks for it
+    if "flush_indirect_in_flight" in required():
+        for _ in range(INDIRECT_FLUSH_TRIES):
+            if bench.cover["flush_indirect_in_flight"]:
+                break
+            for _ in range(INDIRECT_WAIT_CYCLES):
+                if any(block.lookup and indirect_slot(block.lookup.meta.slots) is not None for block in bench.pipeline):
+                    break
+                await harness.run(1)
+            harness.apb.write(CMD_ADDR, CMD_FLUSH)
+            await harness.run(SWEEP_ROWS + rng.randint(50, 150))
 
     await harness.run(max(0, cycles - harness.cycle))
     await harness.drain()

@@ -26,22 +26,41 @@ ADDRESS_SPACE = 0x1000
 
 ID_VALUE = 0x44420101
 CTRL_ENABLES = 0x01F
+CTRL_PF_EN = 0x020
 CTRL_FREEZE = 0x100
-CTRL_MASK = CTRL_ENABLES | CTRL_FREEZE
+CTRL_RESET = CTRL_ENABLES | CTRL_PF_EN
+CTRL_MASK = CTRL_ENABLES | CTRL_PF_EN | CTRL_FREEZE
 CMD_FLUSH = 0x1
 CMD_CLEAR = 0x2
 STATUS_BUSY = 0x1
 STATUS_RUNNING = 0x2
 ERR_REDIRECT = 0x1
 ERR_COMMIT = 0x2
-ERR_BITS = ERR_REDIRECT | ERR_COMMIT
+ERR_FILL = 0x4
+ERR_BITS = ERR_REDIRECT | ERR_COMMIT | ERR_FILL
 ERR_REDIRECT_SHIFT = 8
 ERR_COMMIT_SHIFT = 16
+ERR_FILL_SHIFT = 24
 ERR_IDX_MASK = 0x3F
+ERR_FILL_ID_MASK = 0xF
 
 WORD_MASK = 0xFFFF_FFFF
 COUNTER_MASK = (1 << 64) - 1
 SWEEP_CYCLES = 512
+
+# Counters of the prefetch scan and the miss queue, after the ITP counters
+PREFETCH_NAMES = (
+    "PF_PROBES",
+    "PF_PRESENT",
+    "PF_NO_XLATE",
+    "PF_ISSUED",
+    "PF_FLUSHED",
+    "DEMAND_MISSES",
+    "DEMAND_LATE",
+    "FILL_ERRORS",
+    "STALE_DROPS",
+    "FILL_PROTOCOL_ERRORS",
+)
 
 # Counters by number, kind 7 after the release 1.0 counters
 COUNTER_NAMES = (
@@ -64,8 +83,9 @@ COUNTER_NAMES = (
         "ITP_ALLOC_FAILS",
         "ITP_USEFUL_RESETS",
     )
+    + PREFETCH_NAMES
 )
-LAST_ADDRESS = 0x0FC
+LAST_ADDRESS = 0x14C
 
 COUNTERS = {name: n for n, name in enumerate(COUNTER_NAMES)}
 BLOCKS = COUNTERS["BLOCKS"]
@@ -82,6 +102,10 @@ def redirect_counter(kind):
 PORT_COUNTED = frozenset(
     [BLOCKS, COMMITS, REDIRECT_ERRORS, COMMIT_ERRORS] + [redirect_counter(kind) for kind in CfiKind]
 )
+
+# Counters that stay at zero while no probe response, demand miss, fill or
+# invalidation is driven, since no probe or L2 request is then ever taken
+PREFETCH_COUNTED = frozenset(COUNTERS[name] for name in PREFETCH_NAMES)
 
 # Error bit and index position of each error event
 ERROR_FIELDS = {
@@ -132,11 +156,12 @@ class RegisterShadow:
     once the start is taken, and are compared with the model at quiet points.
     """
 
-    def __init__(self):
+    def __init__(self, prefetch_idle=True):
+        self.prefetch_idle = prefetch_idle
         self.reset()
 
     def reset(self):
-        self.ctrl = CTRL_ENABLES
+        self.ctrl = CTRL_RESET
         self.err = 0
         self.running = False
         self.counts = [0] * len(COUNTER_NAMES)
@@ -202,7 +227,7 @@ class RegisterShadow:
 
         if started and not self.running:
             self.running = True
-            self.exact = set(PORT_COUNTED)
+            self.exact = set(PORT_COUNTED) | (PREFETCH_COUNTED if self.prefetch_idle else set())
 
 
 @dataclass
@@ -231,7 +256,8 @@ class RegisterHarness(Harness):
         self.own_apb = self.apb is None
         if self.own_apb:
             self.apb = ApbAgent(self.log)
-        self.shadow = RegisterShadow()
+        # With a model of the cache and the L2 the bench counts the prefetch events
+        self.shadow = RegisterShadow(prefetch_idle=getattr(bench, "memory", None) is None)
         self.expected = {}
         self.completed_seen = 0
         self.failures = []
@@ -552,7 +578,8 @@ class RegisterHarness(Harness):
                 if writes and choice < 0.05:
                     junk = rng.getrandbits(32)
                     freeze = CTRL_FREEZE if rng.random() < 0.5 else 0
-                    self.apb.write(CTRL, (junk & ~CTRL_MASK) | CTRL_ENABLES | freeze)
+                    prefetch = CTRL_PF_EN if rng.random() < 0.5 else 0
+                    self.apb.write(CTRL, (junk & ~CTRL_MASK) | CTRL_ENABLES | prefetch | freeze)
                 elif writes and choice < 0.08:
                     self.apb.write(CMD, (rng.getrandbits(32) & ~CMD_FLUSH) | CMD_CLEAR)
                 elif writes and choice < 0.12:
@@ -619,7 +646,7 @@ async def register_reset(dut):
         harness.fail(transfers[0].setup_cycle, "first read not set up in the first cycle after reset")
     values = {transfer.addr: transfer for transfer in transfers}
     harness.expect(values[ID], ID_VALUE, "ID after reset")
-    harness.expect(values[CTRL], CTRL_ENABLES, "CTRL after reset")
+    harness.expect(values[CTRL], CTRL_RESET, "CTRL after reset")
     harness.expect(values[STATUS], STATUS_BUSY, "STATUS during the sweep after reset")
     harness.expect(values[ERR], 0, "ERR after reset")
     for n in range(len(COUNTER_NAMES)):
@@ -672,15 +699,15 @@ async def register_access(dut):
         harness.apb.read(addr)
     await harness.complete(*harness.pending())
 
-    dut._log.info("CTRL keeps its six fields, and its reserved bits read zero")
-    patterns = [WORD_MASK, 0, 0x5A5A_5A5A, 0xA5A5_A5A5, CTRL_FREEZE, CTRL_ENABLES]
+    dut._log.info("CTRL keeps its seven fields, and its reserved bits read zero")
+    patterns = [WORD_MASK, 0, 0x5A5A_5A5A, 0xA5A5_A5A5, CTRL_FREEZE, CTRL_ENABLES, CTRL_PF_EN, CTRL_RESET]
     patterns += [rng.getrandbits(32) for _ in range(8)] + [1 << bit for bit in range(32)]
     for data in patterns:
         harness.apb.write(CTRL, data)
         read = harness.apb.read(CTRL)
         await harness.complete(read)
         harness.expect(read, data & CTRL_MASK, f"CTRL after writing {data:#010x}")
-    await harness.write(CTRL, CTRL_ENABLES)
+    await harness.write(CTRL, CTRL_RESET)
 
     dut._log.info("CMD reads zero")
     for data in (0, WORD_MASK & ~(CMD_FLUSH | CMD_CLEAR)):
@@ -695,7 +722,7 @@ async def register_access(dut):
     await harness.run(3)
     read = await harness.read(ERR)
     harness.expect(read, ERR_COMMIT | idx << ERR_COMMIT_SHIFT, "ERR after a dropped commit")
-    for data in (WORD_MASK & ~ERR_BITS, ERR_REDIRECT, 0):
+    for data in (WORD_MASK & ~ERR_BITS, ERR_REDIRECT, ERR_FILL, 0):
         harness.apb.write(ERR, data)
         read = harness.apb.read(ERR)
         await harness.complete(read)
@@ -747,9 +774,15 @@ async def register_decode(dut):
         transfers = [harness.apb.write(addr, WORD_MASK) for addr in targets[start : start + 256]]
         transfers += [harness.apb.read(addr) for addr in (CTRL, STATUS, ERR, counter_lo(COMMIT_ERRORS))]
         await harness.complete(*transfers)
+    dut._log.info("the last counter address is %#05x and the word after it is unmapped", LAST_ADDRESS)
+    edges = [harness.apb.read(addr) for addr in (LAST_ADDRESS - 4, LAST_ADDRESS, LAST_ADDRESS + 4)]
+    await harness.complete(*edges)
+    if [transfer.slverr for transfer in edges] != [False, False, True]:
+        harness.fail(edges[-1].access_cycle, f"pslverr around the last counter: {[str(t) for t in edges]}")
+
     transfers = await harness.read_all()
     values = {transfer.addr: transfer for transfer in transfers}
-    harness.expect(values[CTRL], CTRL_ENABLES, "CTRL after the refused writes")
+    harness.expect(values[CTRL], CTRL_RESET, "CTRL after the refused writes")
     harness.expect(values[STATUS], 0, "STATUS after the refused writes")
     harness.expect(values[counter_lo(COMMIT_ERRORS)], 1, "COMMIT_ERRORS after the refused writes")
     harness.finish_registers()
@@ -865,7 +898,7 @@ async def error_capture(dut):
         await harness.complete(clear)
         read = await harness.read(ERR)
         want = redirect.payload.idx << ERR_REDIRECT_SHIFT | commit.payload.idx << ERR_COMMIT_SHIFT
-        want |= ERR_BITS if offset == 0 else 0
+        want |= ERR_REDIRECT | ERR_COMMIT if offset == 0 else 0
         harness.expect(read, want, f"ERR after both errors {-offset} cycles before the clearing write")
     harness.bench.quiet = False
 
@@ -895,7 +928,7 @@ async def counter_control(dut):
     await harness.run(600)
     dut._log.info("register traffic with FREEZE and CLEAR for %d cycles", config["cycles"])
     await harness.random_registers(rng, config["cycles"], rate=0.5, writes=True)
-    await harness.write(CTRL, CTRL_ENABLES)
+    await harness.write(CTRL, CTRL_RESET)
     await harness.drain()
     harness.finish()
     harness.finish_registers(cover=("freeze_change_meets_event", "clear_meets_event"))
@@ -918,6 +951,7 @@ async def counters_model(dut):
     await harness.complete(*transfers)
     bench = harness.bench
     model = model_counts(bench)
+    model.update({name: count & COUNTER_MASK for name, count in getattr(bench, "memory_totals", {}).items()})
     held = bench.counters() if hasattr(bench, "counters") else {}
     for n, name in enumerate(COUNTER_NAMES):
         low, high = transfers[2 * n], transfers[2 * n + 1]

@@ -10,6 +10,7 @@ from top_regs import (
     CTRL,
     CTRL_ENABLES,
     CTRL_FREEZE,
+    CTRL_RESET,
     ERR,
     ERR_COMMIT,
     ERR_COMMIT_SHIFT,
@@ -42,7 +43,7 @@ async def first_apb(harness):
         harness.fail(transfers[0].setup_cycle, f"first APB read set up in cycle {transfers[0].setup_cycle}")
     values = {transfer.addr: transfer for transfer in transfers}
     harness.expect(values[ID], ID_VALUE, "ID in the first access after reset")
-    harness.expect(values[CTRL], CTRL_ENABLES, "CTRL after reset")
+    harness.expect(values[CTRL], CTRL_RESET, "CTRL after reset")
     harness.expect(values[STATUS], STATUS_BUSY, "STATUS during the sweep")
     harness.expect(values[ERR], 0, "ERR after reset")
     harness.expect(values[counter_lo(COMMIT_ERRORS)], 0, "COMMIT_ERRORS after reset")

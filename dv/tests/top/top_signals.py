@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from model import NO_TAKEN_CFI, BlockPred, CfiKind, Commit, ErrKind, FinalPred, Redirect
 from model.control import EVENT_WIDTH, decode_events
 from model.predictor import Observed
+from top_memory import MemoryPorts
 
 
 @dataclass(frozen=True)
@@ -45,6 +46,7 @@ class Sample:
     events: dict = field(default_factory=dict)
     ras_top: int = 0
     ras_count: int = 0
+    memory: object = None
 
 
 @dataclass
@@ -55,6 +57,7 @@ class Drive:
     redirect: Redirect | None = None
     commit: Commit | None = None
     apb: dict | None = None
+    memory: object = None
 
 
 def final_from_fields(values):
@@ -103,6 +106,7 @@ class Ports:
         self.last_redirect = None
         self.last_commit = None
         self.last_apb = APB_IDLE
+        self.memory = MemoryPorts(dut)
         width = len(dut.trace_events_o)
         if width != EVENT_WIDTH:
             raise ValueError(f"trace events are {width} bits wide, the bench decodes {EVENT_WIDTH}")
@@ -162,6 +166,7 @@ class Ports:
             sample.events = {name: count for name, count in decode_events(events).items() if count}
         sample.ras_top = int(dut.trace_ras_top_o.value)
         sample.ras_count = int(dut.trace_ras_count_o.value)
+        sample.memory = self.memory.sample()
         return sample
 
     def drive(self, drive):
@@ -196,6 +201,7 @@ class Ports:
             for name, value in apb.items():
                 getattr(dut, name).value = value
             self.last_apb = apb
+        self.memory.drive(drive.memory)
 
     def idle(self):
         dut = self.dut
@@ -228,3 +234,4 @@ class Ports:
         self.last_redirect = None
         self.last_commit = None
         self.last_apb = APB_IDLE
+        self.memory.idle()
