@@ -1334,6 +1334,69 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
      - A sweep starts with a block past s0 or a live entry that holds an
        indirect slot, and a commit of a taken indirect jump or call that
        does not train
+   * - ``pf_probe``
+     - A probe taken
+   * - ``pf_final_moved_back``, ``pf_final_behind_scan``,
+       ``pf_fetch_passes_scan``
+     - A redirect moves the final pointer back, one leaves the last probed
+       entry outside the window, and fetch passes an entry whose probe was
+       presented and not taken
+   * - ``pf_en_cleared_in_flight``, ``pf_en_set_again``
+     - ``PF_EN`` cleared with probes in flight, and set again
+   * - ``mq_prefetch_open``, ``mq_demand_open``
+     - A probe result and a demand miss each open an entry
+   * - ``mq_demand_merge_w``, ``mq_demand_merge_wait``,
+       ``mq_demand_merge_issued``, ``mq_demand_merge_fill1``,
+       ``mq_demand_merge_filled``, ``mq_demand_late``
+     - A demand miss merges into a prefetch of its line in the write stage,
+       waiting, issued or filling, and a late merge is counted
+   * - ``mq_demand_skips_stale``
+     - A demand miss opens an entry beside a stale prefetch of its line
+   * - ``mq_prefetch_drop_retiring``, ``mq_prefetch_drop_filled``
+     - A probe result meets its line retiring or filled and is dropped
+   * - ``mq_prefetch_meets_w_merge``
+     - A probe result meets a demand merge in the write stage into an entry
+       that an invalidation has just made stale
+   * - ``mq_retiring_after_reissue``
+     - A line requested again after a stale fill with an error opens its
+       retiring window and drops a probe result
+   * - ``mq_miss_withdrawn``
+     - The cache withdraws a waiting demand miss to take the last beat of
+       its line
+   * - ``mq_inval_frees_wait``, ``mq_inval_stales_issued``,
+       ``mq_inval_request_held``, ``mq_inval_stales_skid``
+     - An invalidation frees a waiting prefetch, and marks stale an issued
+       line, a line in the request register and beats in the skid buffer
+   * - ``mq_inval_waits_midline``, ``mq_first_beat_withdrawn``
+     - An invalidation waits while a line is mid-way on the refill port,
+       and a presented first beat is withdrawn for it
+   * - ``mq_inval_demand_waiting``, ``mq_inval_keeps_demand``,
+       ``mq_reissue``, ``mq_stale_beat_dropped``
+     - An invalidation taken while a demand miss waits with ready low, one
+       that keeps a waiting demand line, a stale demand line requested
+       again, and a stale beat dropped
+   * - ``mq_release_spares_merge``
+     - A redirect spares a waiting prefetch that a demand miss merges into
+   * - ``mq_full_probes_in_flight``, ``mq_demand_waits_for_entry``,
+       ``mq_demand_waits_for_results``
+     - No room with probes in flight, and a demand miss that waits for an
+       entry or for probe responses
+   * - ``mq_fill_out_of_order``, ``mq_refill_held``, ``mq_skid_full``,
+       ``mq_l2_request_held``
+     - Lines returned out of request order, and backpressure on the refill
+       port, the fill channel and the L2 request channel
+   * - ``mq_error_demand_line``, ``mq_error_prefetch_line``
+     - A refill beat with the error flag on a demand line and on a
+       prefetch line
+   * - ``mq_protocol_unknown_id``, ``mq_protocol_after_last``
+     - Fill beats with an ID that has nothing outstanding and after a last
+       beat
+   * - ``mq_reset_fills_outstanding``, ``mq_miss_first_cycle``
+     - A reset with lines in flight to the L2, and a demand miss taken in
+       the first cycle after the release
+   * - ``mq_counters_checked``, ``mq_counter_timing_checked``
+     - Counters 24 to 33 read and compared with the model when the queue is
+       empty, and read back to back under traffic
 
 Coverage
 --------
