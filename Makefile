@@ -17,7 +17,7 @@ TEST_JOBS ?= auto
 MUTANT_TABLE := dv/mutants/mutants.csv
 MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 
-.PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl model clean
+.PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl prefetch model clean
 
 ci: lint test elab coverage formal mutants
 
@@ -81,6 +81,11 @@ accuracy-loop:
 accuracy-rtl:
 	@echo "accuracy-rtl: TAGE path on the RTL against gshare, and the loop predictor and ITP on the RTL"
 	$(PYTHON) dv/accuracy/rtl.py
+
+# Demand misses and fetch stalls of the design with the prefetcher off and on, outside CI
+prefetch:
+	@echo "prefetch: demand misses and fetch stall cycles per 1000 instructions, PF_EN clear and set, with the cache and L2 models"
+	$(PYTHON) dv/accuracy/prefetch.py
 
 # Protocol models of the miss queue, outside CI
 model:

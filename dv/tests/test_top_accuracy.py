@@ -102,3 +102,37 @@ if RTL_CASES:
         trace = RTL_TRACE_DIR / f"{name}.trace.gz"
         run_name = rtl_case_id(case)
         run_trace(top_build, f"rtl-{run_name}", trace, 621, ctrl, figures_dir / f"{run_name}.json")
+
+
+# Traces and PF_EN values chosen by make prefetch, as NAME:PF_EN
+PREFETCH_RUNS = [tuple(run.split(":")) for run in os.environ.get("DBP_PREFETCH_RUNS", "").split(",") if run]
+PREFETCH_INSTRUCTIONS = os.environ.get("DBP_PREFETCH_INSTRUCTIONS", "0")
+
+if PREFETCH_RUNS:
+
+    @pytest.mark.parametrize("case", PREFETCH_RUNS, ids=[f"{name}-pf{enable}" for name, enable in PREFETCH_RUNS])
+    def test_top_prefetch_figure(top_build, case):  # noqa: F811
+        name, enable = case
+        figures_dir = Path(RTL_FIGURES) if RTL_FIGURES else RUNS_DIR
+        figures_dir.mkdir(parents=True, exist_ok=True)
+        figures_file = figures_dir / f"{name}-pf{enable}.json"
+        figures_file.unlink(missing_ok=True)
+        top_build.test(
+            test_module="top_accuracy",
+            hdl_toplevel=TOPLEVEL,
+            hdl_toplevel_lang="verilog",
+            testcase="prefetch_trace",
+            seed=631,
+            build_dir=BUILD_DIR,
+            test_dir=RUNS_DIR / f"prefetch-{name}-pf{enable}",
+            extra_env={
+                "TOP_TRACE": str(RTL_TRACE_DIR / f"{name}.trace.gz"),
+                "TOP_SEED": "631",
+                "TOP_PF_EN": enable,
+                "TOP_INSTRUCTIONS": PREFETCH_INSTRUCTIONS,
+                "TOP_FIGURES": str(figures_file),
+            },
+            timescale=("1ns", "1ps"),
+        )
+        if not figures_file.exists():
+            pytest.fail(f"the run left no figures in {figures_file}")

@@ -48,6 +48,7 @@ class TracePath:
         self.stream = stream
         self.base = 0
         self.cache = {}
+        self.widths = None
 
     def __len__(self):
         return len(self.stream)
@@ -73,6 +74,13 @@ class TracePath:
         )
         self.cache[position] = inst
         return inst
+
+    def width_at(self, pc):
+        """Bytes of the instruction at a halfword address, where the trace executes one."""
+        if self.widths is None:
+            self.widths = dict(zip(self.stream.pc, self.stream.size))
+        size = self.widths.get(pc)
+        return None if size is None else 2 * size
 
     def trim(self, position):
         if position > self.base:
@@ -293,4 +301,69 @@ async def short_trace(dut):
         raise CheckFailure(f"{figures['loop_overrides']} slots took the loop prediction with LOOP_EN clear")
     if not enables & CTRL_ITP_EN and figures["itp_provided"]:
         raise CheckFailure(f"{figures['itp_provided']} blocks took the ITP target with ITP_EN clear")
+    write_figures(dut, figures)
+
+
+# CTRL bit of the prefetcher, set after reset
+CTRL_PF_EN = 1 << 5
+
+# Cycles allowed per instruction of a prefetch run, where every line can miss
+PREFETCH_CYCLES_PER_INSTRUCTION = 12
+
+
+@cocotb.test()
+async def prefetch_trace(dut):
+    """Demand misses and fetch stall cycles over a recorded trace, with PF_EN as TOP_PF_EN gives it."""
+    trace = Path(os.environ["TOP_TRACE"])
+    seed = int(os.environ.get("TOP_SEED", "1"))
+    prefetch = os.environ.get("TOP_PF_EN", "1") == "1"
+    count = int(os.environ.get("TOP_INSTRUCTIONS", "0"))
+    stream = read_trace(trace)
+    program = Program(stream.name, {}, {}, stream.pc[0])
+    bench = AccuracyBench(program, seed, ACCURACY_KNOBS, dut._log, stream)
+    target = len(stream) - LOOKAHEAD
+    if count:
+        target = min(target, count)
+    if target <= 0:
+        raise CheckFailure(f"trace {trace.name} is shorter than the {LOOKAHEAD} instructions of lookahead")
+    dut._log.info(
+        "prefetch run of trace %s: %d instructions to commit, seed %d, PF_EN %d",
+        stream.name,
+        target,
+        seed,
+        prefetch,
+    )
+    harness = Harness(dut, bench)
+    await harness.power_on()
+    ctrl = CTRL_RESET | CTRL_PF_EN if prefetch else CTRL_RESET & ~CTRL_PF_EN
+    await write_ctrl(harness, ctrl)
+
+    # Run until the trace is committed, and take the figures before the drain
+    limit = harness.cycle + PREFETCH_CYCLES_PER_INSTRUCTION * target + 1000
+    while bench.backend.commit_position < target:
+        if harness.cycle >= limit:
+            raise CheckFailure(
+                f"cycle {harness.cycle}: only {bench.backend.commit_position} of {target} instructions committed"
+            )
+        await harness.run(1)
+    cache = bench.memory.cache.stats
+    l2 = bench.memory.l2.stats
+    figures = {
+        "trace": trace.name,
+        "pf_en": int(prefetch),
+        "committed_instructions": bench.backend.commit_position,
+        "cycles": bench.stats["cycles"],
+        "fetch_requests": cache["fetch_requests"],
+        "fetch_misses": cache["fetch_misses"],
+        "demand_misses": cache["demand_misses"],
+        "fetch_stall_cycles": cache["fetch_stall_cycles"],
+        "probes_present": cache["probe_present"],
+        "probes_missing": cache["probe_missing"],
+        "prefetch_requests": l2["l2_prefetch_requests"],
+        "prefetch_refills": cache["prefetch_refills"],
+        "redirects": bench.stats["redirects"],
+        "memory_settings": bench.memory.report()[0],
+    }
+    await harness.drain()
+    harness.finish(required())
     write_figures(dut, figures)
