@@ -6,7 +6,10 @@ taken part in it and worked concrete cases through it. A second review of
 the plan added cases S1 to S4. Row A1 records a later change of a training
 rule, found by the accuracy study. The plan of the indirect target
 predictor (ITP) was reviewed the same way before its RTL was written, which
-gave rows I1 to I5. Each row gives the failing case, its
+gave rows I1 to I5, and so was the plan of the instruction prefetcher and
+its miss queue, which gave rows P1 to P5. Rows Q1 to Q3 are faults that the
+protocol models of the miss queue (``make model``) found in the rules after
+that review, before the queue's RTL was written. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none), and the test or
 run that covers it.
 
@@ -213,3 +216,93 @@ run that covers it.
      - The ITP has its own LFSR, stepped once per allocation decision and
        kept over a table flush.
      - ``test_top_itp`` ``own_lfsr``; ``test_model_itp``
+   * - P1
+     - Fetch misses line P and the queue takes the demand miss. An
+       invalidation then frees the waiting entry, or makes the issued one
+       stale and drops its fill, so no refill of P ever comes and fetch
+       waits forever. A demand miss that merges into a retiring entry, or
+       into one whose fill had an error, waits the same way.
+     - high (hang)
+     - An invalidation frees only waiting entries without a demand flag. A
+       stale entry with a demand flag issues again once its stale fill has
+       drained. A demand miss never merges into a stale or retiring entry,
+       and a fill with an error opens no retiring window.
+     - ``test_top_prefetch`` ``review_p1``, ``invalidation``,
+       ``fill_errors``; ``make model``; ``make formal``
+       (``a_demand_answered`` of the miss-queue proof)
+   * - P2
+     - Both beats of a prefetched line sit in the skid buffer while the
+       cache holds refill ready low, and the cache's invalidation is taken
+       between lines. The entry is not stale, because its beats were taken
+       from the L2, and the cache installs a line read before the
+       invalidation. The cache can also hold ready low on a started line
+       until its invalidation is taken, while the queue waits for the line
+       to end.
+     - high (stale code, deadlock)
+     - An invalidation marks stale every entry whose last beat the cache
+       has not taken, and stale beats are dropped at the skid buffer's
+       output. No first beat is presented after an invalidation was valid,
+       and the cache must finish a line it has started.
+     - ``test_top_prefetch`` ``review_p2``, ``invalidation``;
+       ``make model``; ``make formal`` (``a_stale_hidden``)
+   * - P3
+     - A probe for P is compared two cycles after it is taken and written a
+       cycle later, while fetch's demand miss for P is compared against
+       entries that do not yet hold it. Both open entries and the second
+       fill refills a line the cache holds. Or a demand merge into a waiting
+       prefetch meets a redirect that frees the entry before the demand
+       flag is written, and the demand miss is lost.
+     - high (duplicate line, lost miss)
+     - Every new line is also compared with the line in the write stage. A
+       redirect never frees an entry with a demand flag, or one that a
+       demand line in the compare or write stage names.
+     - ``test_top_prefetch`` ``review_p3``, ``demand_meets_prefetch``;
+       ``make formal`` (``a_line_unique``)
+   * - P4
+     - The block is reset while the L2 holds a fill for ID 0. After reset a
+       demand miss for B opens entry 0, and the old fill arrives as B's
+       data.
+     - medium (silent corruption)
+     - The instruction cache and the L2 port share the block's reset, and a
+       reset drops every transfer in flight on them. The L2 sends no fill
+       for a request taken before the reset.
+     - ``test_top_prefetch`` ``review_p4``, ``reset_traffic``
+   * - P5
+     - The scan probes one line per cycle, and each result takes the
+       queue's one compare per cycle, so a demand miss waits with ready low
+       for up to about 60 cycles on top of the L2 latency.
+     - medium (performance)
+     - No probe is sent in the cycle after a demand miss waited, and a
+       demand miss enters the queue in any cycle in which no probe response
+       arrives, so it waits at most three cycles for the responses already
+       in flight.
+     - ``test_top_prefetch`` ``review_p5``
+   * - Q1
+     - A demand miss merges into an issued entry in the cycle an
+       invalidation makes it stale. A probe response for the same line,
+       compared in the next cycle, sees a stale entry whose demand flag is
+       not yet written and opens a second entry. The stale entry later
+       issues again, and two requests for one line are live.
+     - high (duplicate line)
+     - A prefetch line is dropped when it matches the write stage's line,
+       whether that stage opens an entry or merges into one.
+     - ``test_top_prefetch`` ``murphi_stale_merge``; ``make model``
+   * - Q2
+     - A stale demand entry whose dropped fill had an error issues again
+       with its error flag still set. Its clean refill is installed, but
+       the entry frees at once with no retiring window, and a probe taken in
+       the install cycle opens a second request for a line the cache holds.
+     - high (duplicate line)
+     - An entry that issues again clears its error flag with its stale
+       flag.
+     - ``test_top_prefetch`` ``murphi_reissue_error``; ``make model``
+   * - Q3
+     - The cache holds a demand miss for L while the last beat of a
+       prefetch of L is at the skid buffer's head, and refuses that beat.
+       No entry is free, so the miss is never taken and the skid buffer
+       never drains.
+     - high (deadlock)
+     - The cache withdraws a demand miss that has not been taken in the
+       cycle it takes a last beat of that line. This is the one exception
+       to holding a demand miss until it is taken.
+     - ``test_top_prefetch`` ``murphi_miss_withdrawn``; ``make model``

@@ -560,7 +560,7 @@ been taken. This *scan window* starts at the fetch pointer, the oldest entry
 that fetch has not requested, and ends before the final pointer, which is one
 past the youngest entry that has left s2. Both pointers are 7 bits with wrap,
 and a pointer's distance is taken from the fetch pointer modulo 128. A final
-pointer at distance 64 or more lies behind the fetch pointer, which is the
+pointer at a distance over 64 lies behind the fetch pointer, which is the
 normal case when fetch takes each request while its block is in s1, and the
 window is then empty. The *end* of the window is the final pointer, or the
 fetch pointer when the window is empty.
@@ -576,7 +576,7 @@ the next line. Line A is looked at first.
 Each cycle the scan takes these steps in order, from the pointers and the
 state registered in that cycle:
 
-#. A prefetch pointer at distance 64 or more is taken to be the fetch
+#. A prefetch pointer at a distance over 64 is taken to be the fetch
    pointer, and one at a greater distance than the end of the window is
    taken to be the end. This is how the pointer follows fetch when fetch
    passes it, and how it moves back when an override or a redirect moves
@@ -916,9 +916,11 @@ them in simulation.
    taken until a last refill beat with the demand flag answers it. It does
    not present a demand miss for a line in a cycle in which it takes a last
    refill beat of that line, with or without an error. A miss for that line
-   that has not been taken is withdrawn in that cycle, and the cache
-   presents a new one later if it still needs the line. Apart from this, it
-   holds a demand miss (valid and line stable) until it is taken.
+   that has not been taken is withdrawn by that cycle at the latest, and it
+   can be withdrawn in any cycle in which the line is mid-way on the refill
+   port (beat 0 taken, the last beat not yet). The cache presents a new one
+   later if it still needs the line. Apart from this, it holds a demand miss
+   (valid and line stable) until it is taken.
 #. A demand miss is answered by the first refill of its line whose last
    beat carries the demand flag. The cache's refill ready does not depend on
    its own demand miss being taken.
@@ -968,7 +970,7 @@ from its counterexamples:
   error flag. Otherwise a clean refill of the reissued line skips the
   retiring window, and a probe that races the install opens a request for a
   line that the cache holds.
-* The cache withdraws a waiting demand miss in the cycle in which it takes
+* The cache withdraws a waiting demand miss by the cycle in which it takes
   the last beat of that line (rule 3). A cache that refuses the beat so as
   to keep its miss deadlocks with a full queue, because the miss is never
   taken and the beat never leaves the skid buffer.
