@@ -71,6 +71,20 @@ ALL_ENABLED = Enables()
 # whose addresses stay.
 RELEASE_1_0_KINDS = 7
 
+# Counters of the prefetch scan and the miss queue, 24 to 33
+PF_COUNTERS = (
+    "PF_PROBES",
+    "PF_PRESENT",
+    "PF_NO_XLATE",
+    "PF_ISSUED",
+    "PF_FLUSHED",
+    "DEMAND_MISSES",
+    "DEMAND_LATE",
+    "FILL_ERRORS",
+    "STALE_DROPS",
+    "FILL_PROTOCOL_ERRORS",
+)
+
 COUNTER_NAMES = (
     ("BLOCKS",)
     + ("OVERRIDES",)
@@ -94,18 +108,7 @@ COUNTER_NAMES = (
         "ITP_ALLOC_FAILS",
         "ITP_USEFUL_RESETS",
     )
-    + (
-        "PF_PROBES",
-        "PF_PRESENT",
-        "PF_NO_XLATE",
-        "PF_ISSUED",
-        "PF_FLUSHED",
-        "DEMAND_MISSES",
-        "DEMAND_LATE",
-        "FILL_ERRORS",
-        "STALE_DROPS",
-        "FILL_PROTOCOL_ERRORS",
-    )
+    + PF_COUNTERS
 )
 
 COUNTER_MASK = (1 << 64) - 1

@@ -4,6 +4,7 @@ from collections import Counter, deque
 from dataclasses import dataclass
 from enum import IntEnum
 
+from .control import PF_COUNTERS
 from .defs import FTQ_IDX_MASK, LAST_OFFSET
 
 PROBE_LATENCY = 2
@@ -22,19 +23,6 @@ BEAT_WIDTH = 256
 
 FTQ_PTR_MASK = 0x7F
 
-# Counter names of counters 24 to 33, in counter order
-PF_COUNTERS = (
-    "PF_PROBES",
-    "PF_PRESENT",
-    "PF_NO_XLATE",
-    "PF_ISSUED",
-    "PF_FLUSHED",
-    "DEMAND_MISSES",
-    "DEMAND_LATE",
-    "FILL_ERRORS",
-    "STALE_DROPS",
-    "FILL_PROTOCOL_ERRORS",
-)
 
 
 class Outcome(IntEnum):

@@ -7,6 +7,7 @@ from dataclasses import dataclass
 
 import cocotb
 
+from model.control import PF_COUNTERS
 from model import FTQ_DEPTH, FTQ_IDX_MASK, CfiKind, Commit, ErrKind, Redirect, TakenCfi
 
 from top_apb import ApbAgent, ApbTransfer
@@ -48,19 +49,6 @@ WORD_MASK = 0xFFFF_FFFF
 COUNTER_MASK = (1 << 64) - 1
 SWEEP_CYCLES = 512
 
-# Counters of the prefetch scan and the miss queue, after the ITP counters
-PREFETCH_NAMES = (
-    "PF_PROBES",
-    "PF_PRESENT",
-    "PF_NO_XLATE",
-    "PF_ISSUED",
-    "PF_FLUSHED",
-    "DEMAND_MISSES",
-    "DEMAND_LATE",
-    "FILL_ERRORS",
-    "STALE_DROPS",
-    "FILL_PROTOCOL_ERRORS",
-)
 
 # Counters by number, kind 7 after the release 1.0 counters
 COUNTER_NAMES = (
@@ -83,7 +71,7 @@ COUNTER_NAMES = (
         "ITP_ALLOC_FAILS",
         "ITP_USEFUL_RESETS",
     )
-    + PREFETCH_NAMES
+    + PF_COUNTERS
 )
 LAST_ADDRESS = 0x14C
 
@@ -105,7 +93,7 @@ PORT_COUNTED = frozenset(
 
 # Counters that stay at zero while no probe response, demand miss, fill or
 # invalidation is driven, since no probe or L2 request is then ever taken
-PREFETCH_COUNTED = frozenset(COUNTERS[name] for name in PREFETCH_NAMES)
+PREFETCH_COUNTED = frozenset(COUNTERS[name] for name in PF_COUNTERS)
 
 # Error bit and index position of each error event
 ERROR_FIELDS = {
