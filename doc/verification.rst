@@ -4,7 +4,8 @@ Verification
 The top level is verified in cocotb on Verilator against a cycle-free
 Python reference model. The model is written from :doc:`interface` and
 :doc:`prediction` alone. The testbench drives ``dbp_top`` with a fetch
-unit model and a backend model that executes a synthetic program, and it
+unit model, a backend model that executes a synthetic program, and models
+of the instruction cache and the L2 on the prefetch ports, and it
 compares every final prediction, the speculative state that every block
 saw, every fetch request that survives and every training event with the
 model. The design reports only the order of table reads and writes,
@@ -39,10 +40,23 @@ wrapper, with ``--assert`` and ``--x-initial unique``, and is rebuilt only
 when a source file or an option changes. The build keeps the design hidden
 from VPI, so the bench can only see the wrapper's ports. The other workers
 wait while the first one builds, so the build uses every core. On eight
-cores the build takes about half a minute, and with four workers the 189
-tests of ``dv/tests/test_top*.py`` take about seven minutes more. Each case runs in its own folder under
+cores the build takes about half a minute, and ``dv/tests/test_top*.py``
+holds 211 tests. Each case runs in its own folder under
 ``build/vtop/runs``. Set ``TOP_DEBUG=1`` to log the transfers and
 observation events of every cycle.
+
+Every top-level test runs with the instruction-cache and L2 models of
+`Instruction prefetch`_, and the fetch model waits for its own cache
+misses. Five cases are the exception, listed in ``CASE_MEMORY`` of
+``dv/tests/test_top.py``: ``counters_model-alloc_fail-708``,
+``useful_reset-useful_reset-905``, ``slot_events-alloc_fail_two_slots-906``,
+``useful_reset-itp_useful_reset-1208`` and ``meetings-random51-1101``.
+Each of them lines one event up with the blocks in flight (a failed
+allocation, a useful reset with 8 or more entries live and a redirect
+near it, or a redirect moved onto a commit), and with fetch stalled on
+its misses the event no longer met the traffic it needs. In these cases fetch
+keeps its own random backpressure and does not wait for its misses, while
+the cache still raises every demand miss and checks its refill.
 
 Reference model
 ---------------
@@ -141,6 +155,12 @@ Testbench
      - ``dv/tests/top/top_backend.py``
      - Random backpressure with long stalls, requests taken in order,
        flushes applied
+   * - Instruction cache and L2
+     - ``dv/tests/top/top_memory.py``
+     - Looks up the lines of each fetch request and stalls fetch while one
+       is missing, answers probes, raises demand misses and invalidations,
+       takes refills, and answers L2 requests with fills, with the checks
+       of `Instruction prefetch`_
    * - Backend model
      - ``dv/tests/top/top_backend.py``
      - Walks each fetched block along the true path, sends redirects and
@@ -630,6 +650,532 @@ target was wrong and its provider was not T5, and neither otherwise.
        which must come with 8 or more entries live and a redirect within
        16 cycles, then reads the ITP counters
 
+Instruction prefetch
+--------------------
+
+Every top-level simulation drives the seven prefetch ports of ``dbp_top``
+from a model of the instruction cache and a model of the L2
+(``dv/tests/top/top_memory.py``), and ``dbp_mem_port_checker`` watches
+those ports in every cycle. The cache model answers probes, presents the
+demand misses of fetch, takes refills and raises invalidations. The L2
+model takes requests and returns each line as two beats after a random
+latency. In the prefetch cases a scoreboard also runs the model of the
+miss queue beside the design and compares the ports with it in every
+cycle.
+
+Cache and L2 models
+~~~~~~~~~~~~~~~~~~~
+
+The cache model holds tags with tree pseudo-LRU replacement, and a virtual
+line translates to the physical line of the same number. When fetch takes
+a request, the model looks up the request's line, and also the next line
+when the block ends at offset 15 of the upper chunk on a 4-byte
+instruction. A line that misses is queued for a demand miss, and fetch
+holds its ready low until every line it missed on has been installed. The
+cache presents one demand miss at a time, in the order of the misses, and
+skips a line that has been installed meanwhile, is outstanding or is
+mid-way on the refill port. It answers a probe two cycles after taking it,
+from its tags as they stood in that cycle. It installs a line in the cycle
+it takes the last beat, unless either beat carries the error flag, and
+clears its tags in the cycle its invalidation is taken. A demand refill
+with an error counts as an access fault, and fetch goes on.
+
+The L2 model takes a request when its random ready is high and gives the
+line a latency drawn from the setting. When no line is under way, it
+starts the due line with the earliest due cycle, so lines of different IDs
+come back in any order, and it sends the second beat right after the
+first, with a gap in the valid now and then. Each beat's data holds its
+physical line in bits 49:0, its beat number in bit 50 and the cycle in
+which the L2 took the request in bits 82:51, and the bits above hold a
+hash of all three. The cache decodes every beat it takes, so a beat of
+another line or another request, or a corrupted beat, fails the test.
+
+.. list-table:: Settings of the cache and L2 models (``MemoryKnobs``)
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Meaning
+   * - ``sets``, ``ways``
+     - 64, 8
+     - Tags of the cache, 32 KiB of 64-byte lines
+   * - ``probe_ready_rate``
+     - 0.8
+     - Chance that the cache takes a probe in a cycle
+   * - ``refill_ready_rate``
+     - 0.85
+     - Chance that the cache takes a refill beat in a cycle
+   * - ``l2_ready_rate``
+     - 0.8
+     - Chance that the L2 takes a request in a cycle
+   * - ``latency``
+     - 20 to 40
+     - Cycles from the request taken to the first cycle in which its line
+       may start
+   * - ``line_gap_rate``
+     - 0.2
+     - Chance that no line starts in a cycle in which one is due
+   * - ``beat_gap_rate``
+     - 0.1
+     - Chance that the valid drops between the two beats of a line
+   * - ``error_rate``
+     - 0
+     - Chance that a line carries the error flag on one of its beats
+   * - ``inval_rate``
+     - 0
+     - Chance that the cache raises an invalidation in a cycle
+   * - ``untranslated_pages``
+     - none
+     - Pages of 64 lines whose probes answer "no translation"
+   * - ``watchdog``
+     - 3,000
+     - Cycles that a demand miss may be presented, or outstanding, before
+       the test fails
+   * - ``fetch_stall``
+     - on
+     - Fetch waits for its misses (off in the five ``CASE_MEMORY`` cases)
+
+The ordinary top-level tests use the defaults. The prefetch cases use a
+cache of eight lines (4 sets of 2 ways), so that fetch keeps missing and
+the scan has work, and change the other settings between phases.
+
+The models keep the rules for the instruction cache and the L2 in
+:doc:`interface`. The cache withdraws a waiting demand miss once beat 0
+of its line has been taken on the refill port and presents it again later
+if it still lacks the line, so it never presents a miss in the cycle in
+which it takes that line's last beat. In the prefetch cases the harness
+also withdraws a waiting miss in a cycle in which the last beat of its
+line is presented, and takes the beat. Both models drop everything in
+flight when reset is asserted. On request the L2 sends a fault beat (one
+with an ID that has nothing outstanding, or a second last beat), and it
+takes no request while one waits, so that the fault's ID is not reused
+under it.
+
+.. list-table:: Failures raised by the cache and L2 models
+   :header-rows: 1
+
+   * - Check
+     - The test fails when
+   * - Demand misses
+     - A second demand miss for a line is taken while one is outstanding.
+       A demand miss is presented without being taken, or is outstanding
+       without its refill, for longer than the watchdog. At the end of the
+       test a demand miss was never taken or never answered.
+   * - Refill beats
+     - A held beat is withdrawn or changes, other than a beat 0 after an
+       invalidation was valid, a beat whose line takes a demand merge in
+       that cycle, and a demand flag that rises. A beat 0 is presented in
+       the cycle after an invalidation was valid.
+   * - Refilled lines
+     - The beats of a line come out of order, with a wrong ``last`` flag,
+       around a beat of another line or from two L2 reads. The data is not
+       what the L2 sent for that line and beat. A line that the cache holds
+       is refilled. A line read for a request taken at or before the last
+       invalidation is installed.
+   * - Demand flag
+     - The last beat of a line is taken while a demand miss for it is
+       presented. A demand refill answers no outstanding miss, or a line
+       whose demand miss is outstanding ends without the demand flag.
+   * - Invalidation
+     - It is taken while a line is mid-way on the refill port or a beat is
+       presented.
+   * - L2 requests
+     - A request drops or changes before it is taken, or names an ID
+       whose line the L2 still owes.
+   * - Reset
+     - A valid or ready that the block drives on these ports is high
+       during reset.
+
+The models also give the bench the events that the ports show, which it
+compares with ``trace.events`` in the cycle of the transfer:
+``PF_PROBES``, ``PF_PRESENT`` and ``PF_NO_XLATE`` from the probe port,
+``DEMAND_MISSES`` and ``PF_ISSUED`` from the transfers that raise them,
+``FILL_ERRORS`` at the last beat of a line with an error, and
+``FILL_PROTOCOL_ERRORS`` at each fault beat. ``PF_FLUSHED``,
+``DEMAND_LATE`` and ``STALE_DROPS`` depend on the state of the queue, so
+outside the prefetch cases the bench takes them as the design shows them.
+At the end of every test the harness stops new demand misses, lets the
+models go idle for up to 1,500 cycles and fails if a demand miss was never
+taken or never answered.
+
+Port checker
+~~~~~~~~~~~~
+
+``dv/checkers/dbp_mem_port_checker.sv`` is bound into ``dbp_top`` in
+every build from ``dv/sim.f``, so it runs in every top-level test. It
+checks the rules of the cache and the L2 where the models could break
+them, and the block's own port rules that need no state of the queue.
+Apart from ``a_quiet_in_reset``, its assertions are off during reset.
+``dbp_pf_checker`` and
+``dbp_mq_checker`` hold the assertions of the two units and are bound in
+the same builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Checks
+   * - ``a_probe_rsp_latency``, ``a_probe_rsp_outcome``
+     - A probe response comes two cycles after each probe taken and at no
+       other time, and never with outcome 3
+   * - ``a_miss_held``
+     - A demand miss not taken stays valid with its line, unless it is
+       withdrawn while its line is mid-way on the refill port
+   * - ``a_miss_meets_install``
+     - No demand miss for a line is valid in the cycle in which the line's
+       last beat is taken
+   * - ``a_miss_once``, ``a_miss_room``
+     - No second demand miss for a line is taken while one is
+       outstanding, and no more than 16 are outstanding
+   * - ``a_answer_pending``
+     - A last beat with the demand flag answers an outstanding demand miss
+   * - ``a_miss_not_in_probe_cycle``
+     - The demand miss ready is low in every cycle with a probe response
+   * - ``a_inval_held``, ``a_inval_ready``
+     - An invalidation stays valid until taken. From the fourth cycle after
+       reset its ready is high exactly when no line is mid-way on the
+       refill port and no beat is presented.
+   * - ``a_fill_back_to_back``
+     - No beat of another ID comes between the two beats of a line, and
+       the second has ``last`` set
+   * - ``a_fill_ready_room``
+     - The fill ready is high exactly when the skid buffer, counted from
+       the beats taken and passed on, has room. The count holds only until
+       the first invalidation, because stale beats then leave unseen.
+   * - ``a_req_held``, ``a_req_id_free``
+     - An L2 request stays valid and unchanged until it is taken, and never
+       names an ID whose line is outstanding
+   * - ``a_refill_beat_order``
+     - Refill beats alternate between beat 0 and beat 1 of one line, with
+       ``last`` on beat 1 only
+   * - ``a_refill_held``, ``a_refill_stable``
+     - A presented beat stays until taken and does not change, except a
+       beat 0 after an invalidation was valid, a beat whose line takes a
+       demand miss in that cycle, and a demand flag that rises
+   * - ``a_refill_after_inval``
+     - No beat 0 is presented in the cycle after an invalidation was valid
+   * - ``a_quiet_in_reset``
+     - The probe, L2 request and refill valids and the three readys are low
+       during reset
+
+The checker also holds four cover properties: a demand miss that waits, a
+line on the fill channel that follows another at once, a refill beat
+withdrawn, and an invalidation that waits.
+
+Prefetch model and scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/prefetch.py`` holds the model of the miss queue
+(``MissQueue``) and the rules of the scan (``ScanChecker``), written from
+:doc:`interface` like the rest of the model. ``MissQueue`` is a cycle
+model. ``outputs`` gives the ports of a cycle from its registered state,
+and ``step`` applies the transfers of the cycle and returns what the queue
+did, with its events. It raises ``PrefetchError`` when the stimulus leaves
+it no legal next state: a probe response that is missing or not expected,
+a new line that finds no free entry, or a line live in two entries that
+are not stale.
+
+The scoreboard (``PrefetchScoreboard`` in ``dv/tests/top/top_prefetch.py``)
+runs in the prefetch cases. From the cycle in which the block leaves reset
+it steps the model on the inputs as driven, the probe taken with its FTQ
+index (``trace_pf_probe_idx_o``) and the redirect release
+(``trace_release_*``), and in every cycle it compares the design with the
+model's prediction of:
+
+- the demand miss ready, the fill ready and the invalidation ready,
+- the L2 request, with its line, ID and prefetch hint,
+- the refill beat, with its line, beat number, data, ``last``, ``error``
+  and ``demand``,
+- the ten prefetch and miss-queue events on ``trace.events``, which the
+  bench then counts for counters 24 to 33.
+
+Before the block leaves reset the six outputs of these ports must be low.
+At the end of a case the harness clears ``PF_EN``, stops new demand
+misses, waits for the queue to empty and reads counters 24 to 33, which
+must equal the model's totals of the read's setup cycle.
+
+The scan is checked for legality, and the cycle of each probe is not
+predicted. Every probe presented must:
+
+- come with ``PF_EN`` set, as the bench applies each ``CTRL`` write from
+  the cycle after its access phase,
+- come while the model grants room,
+- name an entry inside the scan window given by ``trace_fetch_ptr_o`` and
+  ``trace_final_ptr_o``,
+- carry a line of that entry, from the reference model's final prediction
+  of the entry (line A, or line B when the block is taken at offset 15 of
+  the upper chunk on a 4-byte instruction),
+- carry a line that is not among the last 8 lines probed, a list that is
+  emptied when an invalidation is taken.
+
+A probe taken must also keep the scan order. It names an entry younger
+than that of the last probe taken, or it is line B of the same entry after
+line A. The order starts afresh after a redirect release, when the final
+pointer moves back, and when the last probe's entry leaves the window. A
+demand miss may wait at most three cycles for probe responses. On a
+failure the scoreboard prints the stimulus of the last six cycles and the
+model's entries, write stage, request register and skid buffer.
+
+Prefetch cases
+~~~~~~~~~~~~~~
+
+These tests run from ``dv/tests/test_top_prefetch.py`` on the build of
+``test_top.py``::
+
+    python3 -m pytest -n 4 dv/tests/test_top_prefetch.py
+
+Every case uses the cache of eight lines. Most of them steer the models
+from the state of the queue model: between phases the harness changes the
+settings, and within a phase it can present a demand miss, an
+invalidation, a probe outcome or a refill ready in a chosen cycle. A phase
+fails the case when it does not reach its cover points within the case's
+cycle limit. ``random_traffic`` and ``backpressure`` run their streams for
+12,000 and 10,000 cycles without steering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stream
+     - What it reaches
+   * - ``random_traffic``
+     - Random program 51 and ``straddle``
+     - Fetch misses and prefetches at the default rates, lines filled out
+       of order, backpressure on the refill port and the L2 request, then
+       300 counter reads back to back under traffic
+   * - ``demand_meets_prefetch``
+     - Random program 52
+     - Demand misses that merge into a prefetch of their line in the write
+       stage, waiting, issued (counted in ``DEMAND_LATE``), with one beat
+       taken and with both, and one that opens beside a stale prefetch
+   * - ``probe_races_install``
+     - Random program 53
+     - Probe results that meet a ``RETIRING`` and a ``FILLED`` entry of
+       their line and are dropped, with probes and refills always taken
+   * - ``invalidation``
+     - Random program 54
+     - Invalidations that free waiting prefetches, make issued lines, the
+       request register and buffered beats stale, withdraw a beat 0, wait
+       for a line mid-way on the refill port, come while a demand miss
+       waits with ready low, keep a waiting demand line, and send a stale
+       demand line again
+   * - ``pointers``
+     - Random program 55, replays
+     - A redirect that moves the final pointer behind the scan, then a
+       32 KiB cache and a probe ready of 2%, so that fetch passes an entry
+       whose probe was presented and not taken
+   * - ``full_queue``
+     - Random program 56
+     - The L2 stops taking requests while demand misses for lines outside
+       the program fill the queue: no room with probes in flight, a demand
+       miss that waits for an entry, and later one that waits for probe
+       responses
+   * - ``fill_errors``
+     - Random program 57
+     - Errors on 15% of the lines, on demand and on prefetch lines
+   * - ``protocol_errors``
+     - Random program 58
+     - Fill beats with an ID that has nothing outstanding and after a last
+       beat, ``ERR.FILL`` set with the first ID, and cleared by its write
+       with ``FILL_ID`` kept
+   * - ``reset_traffic``
+     - Random program 59
+     - Three resets with lines in flight to the L2, each followed by a
+       demand miss in the first cycle after the release
+   * - ``pf_enable``
+     - Random program 60
+     - ``PF_EN`` cleared six times with a probe in flight, for 1 to 300
+       cycles, and set again
+   * - ``backpressure``
+     - Random program 61
+     - Refill ready 25%, L2 ready 20%, probe ready 50% and gaps between
+       beats 40%, with the skid buffer full
+   * - ``review_p1``
+     - Random program 62
+     - Invalidations with a demand line waiting and with one issued, which
+       is requested again (review row P1)
+   * - ``review_p2``
+     - Random program 63
+     - Both beats of a prefetched line held in the skid buffer when an
+       invalidation is taken, and then dropped (review row P2)
+   * - ``review_p3``
+     - Random program 64, replays
+     - A demand miss for the line that a probe result opens in the write
+       stage, and one for a waiting prefetch in the cycle in which its
+       redirect release would free it (review row P3)
+   * - ``review_p4``
+     - Random program 65
+     - Two resets with two or more lines issued, after which new requests
+       reuse the IDs (review row P4)
+   * - ``review_p5``
+     - Random program 66
+     - Demand misses that wait for probe responses, with the longest wait
+       printed (review row P5)
+   * - ``murphi_stale_merge``
+     - Random program 67
+     - A demand miss and an invalidation in one cycle on an issued
+       prefetch, then a missing probe response for the line, which meets
+       the merge in the write stage and is dropped
+   * - ``murphi_reissue_error``
+     - Random program 68
+     - A demand line made stale while its fill carries an error, requested
+       again, whose clean fill opens a retiring window that drops a probe
+       answered missing in the install cycle
+   * - ``murphi_miss_withdrawn``
+     - Random program 69
+     - A demand miss raised for a prefetch line whose beats wait in the
+       skid buffer while probe responses are due, which the cache
+       withdraws to take the last beat
+
+``protocol_errors`` runs with ``+dbp_l2_protocol_errors``, which turns off
+the L2 rules of ``dbp_mq_checker`` for the beats that break them on
+purpose. ``pointers`` and ``review_p3`` replay 2% of the blocks, so that
+redirects move the final pointer back often.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The miss queue and the prefetch scan each have a testbench of their own,
+which drives the unit's ports and predicts every output in every cycle.
+Both start from random initial values (``+verilator+rand+reset+2``) with
+the unit's bound checker. Run them with::
+
+    python3 -m pytest -n 4 dv/tests/test_mq_unit.py dv/tests/test_pf_unit.py
+
+``test_mq_unit.py`` builds ``dbp_mq`` with ``dbp_mq_checker`` in
+``build/vmq`` and runs the 22 tests of ``dv/tests/mq/mq_tests.py`` on seed
+3301. The bench stands in for the scan (probes taken with room and
+answered two cycles later, with the in-flight and due counts), the cache
+(tags, demand misses, refill ready and invalidations) and the L2 (3 to 12
+cycles of latency by default, lines in any order, errors and fault
+beats). Its cycle reference (``dv/tests/mq/mq_model.py``), written apart
+from the top-level model, gives every output, event and fill error report
+of each cycle, and the bench compares them all. It also checks end to end
+that no line has two live L2 requests, that every refill carries the data
+of its own line's request made after the last invalidation, that no line
+the cache holds is refilled and that every demand refill answers a waiting
+miss. During reset it drives random requests, which must all be refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - What they reach
+   * - ``test_merge_waiting``, ``test_merge_issued``,
+       ``test_merge_filling``
+     - A demand miss that merges into a prefetch that waits, is issued
+       (counted late) or has one or both beats taken
+   * - ``test_merge_retiring``, ``test_merge_stale``
+     - A demand miss that opens a new entry beside a retiring or a stale
+       entry of its line
+   * - ``test_probe_race``
+     - A probe taken up to the install cycle reports the line missing, and
+       the line is dropped
+   * - ``test_inval_waiting``, ``test_inval_skid``,
+       ``test_inval_mid_line``, ``test_inval_demand``
+     - Invalidations that free waiting prefetches and keep a waiting demand
+       line, drop buffered beats and withdraw a waiting beat 0, wait for the
+       line on the refill port, and make an issued demand line go out again
+   * - ``test_redirect_release``
+     - A release frees the waiting prefetches of its range and keeps
+       demand entries and merges
+   * - ``test_full_queue``
+     - Demand misses take every entry and then wait, while prefetches
+       leave two free
+   * - ``test_out_of_order_fills``, ``test_fill_errors``,
+       ``test_protocol_errors``
+     - Lines in any order, errors on demand and prefetch lines, and beats
+       with an unknown ID or out of order, which are taken, dropped,
+       counted and reported
+   * - ``test_backpressure``, ``test_reset_mid_traffic``, ``test_random``
+     - Long stalls on the refill port and the L2, eight resets in
+       mid-traffic each followed by a demand miss in the first cycle, and
+       random traffic of every kind, which must raise late demand misses,
+       stale drops, redirect frees, fill errors and prefetch requests
+   * - ``test_probe_meets_stale_merge``, ``test_reissue_clears_error``,
+       ``test_miss_withdrawn``
+     - The three counterexamples of the protocol models
+   * - ``test_merge_holds_refill``
+     - A presented last beat steps aside in the cycle of a merge and comes
+       back with the demand flag
+
+``test_pf_unit.py`` builds ``dbp_pf`` with ``dbp_pf_checker`` in
+``build/pf`` and runs the 13 tests of ``dv/tests/pf/pf_tests.py`` on seed
+3181. The bench holds 64 FTQ entries with the fetch and final pointers,
+registers the entry named on the read port as the FTQ does, and answers
+each probe taken two cycles later from a set of tags. Its cycle model
+(``dv/tests/pf/pf_model.py``) follows the four steps of the scan in
+:doc:`interface` and gives the probe valid, line and FTQ index, the read
+index of each load, the in-flight count, the due flag, the line passed to
+the queue and the three scan events. Unlike the top level, this bench
+predicts the cycle of every probe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - What they reach
+   * - ``test_in_order_scan``
+     - Final entries probed in order, one per cycle, from the cycle after
+       their read
+   * - ``test_filter``
+     - A line among the last 8 probed is skipped until an invalidation
+       empties the filter
+   * - ``test_next_line``
+     - Line B of a block taken on a 4-byte instruction at offset 15 of the
+       upper chunk
+   * - ``test_fetch_passes``, ``test_redirect_back``, ``test_full_window``
+     - The pointer jumps to fetch when fetch passes it, moves back to the
+       final pointer after a redirect, and stays at the end of a window of
+       64 entries
+   * - ``test_pf_en_clear``, ``test_room_low``, ``test_demand_wait``
+     - No probe with ``PF_EN`` clear, while the pointer still follows
+       fetch, none without room, and none in the cycle after a demand miss
+       waited
+   * - ``test_inflight``, ``test_responses``
+     - The in-flight count and due flag, and the three outcomes of a
+       response
+   * - ``test_reset_mid_traffic``, ``test_random``
+     - Resets that drop the probes in flight and start the scan again at
+       entry 0, and random queue traffic, redirects, stalls,
+       invalidations and enable changes
+
+Model tests
+~~~~~~~~~~~
+
+These need no simulator::
+
+    python3 -m pytest dv/tests/test_model_prefetch.py dv/tests/test_memory_models.py
+
+``test_model_prefetch.py`` (24 tests) runs the miss queue model cycle by
+cycle through cases worked by hand from :doc:`interface`: the lines of a
+block and the window's wrap, the cycle of the first L2 request, the
+retiring window, the compare and write stages, the issue order, the
+budget, redirect releases, invalidations and reissue, the skid buffer,
+fill and protocol errors, and the rules of ``ScanChecker``.
+
+``test_memory_models.py`` (17 tests) checks the cache and L2 models. It
+runs them for 20,000 cycles against a small stand-in for the miss queue,
+with errors and invalidations, and then plants three faults in the
+stand-in (an invalidation ignored, a lost reissue and a request changed
+before it is taken), each of which the models must catch. It also checks
+the fill data, the pseudo-LRU victim, the probe timing, line crossings,
+single refill beats, error lines, the withdrawal of a miss, the watchdog,
+and the L2's beats, ID reuse, reset and fault beats.
+
+Protocol models
+~~~~~~~~~~~~~~~
+
+The ordering and replay rules of the miss queue are also model-checked in
+Murphi. ``make model`` runs the two models of ``dv/protocol`` with
+``rumur`` (Debian package ``rumur``) outside CI, and
+``dv/protocol/README.rst`` gives their sizes, properties, results and what
+they leave out. Each rule that came from a counterexample is stated in
+:doc:`interface` and has a test at both levels: ``murphi_stale_merge``,
+``murphi_reissue_error`` and ``murphi_miss_withdrawn`` at the top level,
+and ``test_probe_meets_stale_merge``, ``test_reissue_clears_error`` and
+``test_miss_withdrawn`` in the miss queue's testbench.
+
 Cases from long runs
 --------------------
 
@@ -725,7 +1271,8 @@ counters as the map does, all without a simulator.
      - Random program 34, ``alloc_fail`` and ``itp_switch``, with dropped
        redirects and commits and a dropped commit in the first ready
        cycle, then the backend held until nothing moves
-     - All 24 counters, both halves, against the reference model's counts,
+     - All 34 counters, both halves, against the reference model's counts
+       and, for counters 24 to 33, the counts of the cache and L2 models,
        with the loop, return-stack, failed-allocation or ITP counters
        (``REDIRECTS[7]`` among them) required to count
    * - ``flush_status``
@@ -1120,6 +1667,49 @@ A trace is gzip-compressed text with one record per line:
        of the following run.
    * - ``e ADDRESS TAKEN``
      - Next PC and direction of the last instruction
+
+Prefetch figure
+~~~~~~~~~~~~~~~
+
+``make prefetch`` (``dv/accuracy/prefetch.py``) measures what the
+prefetcher saves on the RTL. It compiles the two programs of
+``dv/tests/cases/programs/large``, traces them under QEMU user mode, and
+runs the first 120,000 instructions of each, plus the 1,040 that the
+backend may walk ahead, through the top-level testbench twice, with
+``CTRL.PF_EN`` clear and set and every check on. Both programs call
+functions from a bank of 768 distinct functions of about 250 bytes each
+(``bank.h``). ``large_walk`` calls all of them in address order, over and
+over, and ``large_phases`` calls runs of 64 of them in address order,
+picking each run at random. Their code is several times the size of the
+cache model, so fetch keeps missing with the prefetcher off.
+
+The runs use the default settings of the cache and L2 models (a 32 KiB
+cache), seed 631, a fetch model that is always ready apart from its
+misses, and the backend of ``make accuracy-rtl``, which redirects 0 to 4
+cycles and commits 0 to 10 cycles after it has walked a block. For each
+program and ``PF_EN`` value the script prints the committed instructions,
+cycles and IPC, the demand misses and fetch stall cycles per 1,000
+committed instructions, the prefetch requests, and the prefetch refills
+(lines installed without the demand flag). A fetch stall cycle is one in
+which fetch waits for a missing line. The figure has no target. The
+script fails when a design run fails a check or needs more than 12 cycles
+per instruction, and when a trace cannot be made. Like
+``make accuracy`` it needs ``gcc-riscv64-unknown-elf`` and ``qemu-user``,
+so it is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Effect
+   * - ``--instructions COUNT``
+     - Committed instructions per run, 120,000 by default
+   * - ``--only NAME ...``
+     - Programs to run, by file name without ``.c``
+   * - ``--jobs COUNT``
+     - Design runs in parallel, four by default
+   * - ``--build-dir PATH``
+     - Traces and figures, ``build/prefetch`` by default
 
 Cover points
 ------------
@@ -1759,6 +2349,19 @@ What is not checked
   pair is checked for tearing only in its low half. The step of the
   counters, carry and wrap included, is proved instead (``a_counter_step``
   in ``make formal``).
+- The cycle in which the scan probes a line, at the top level. The
+  scoreboard checks that every probe is legal and in order, and the scan's
+  own testbench predicts the cycle of each probe.
+- A probe without translation at the top level. No top-level case gives
+  the cache model an untranslated page, so ``PF_NO_XLATE`` stays zero
+  there. The scan's testbench and the model tests cover that outcome.
+- The miss queue's outputs against the model outside the prefetch cases.
+  The other top-level tests check them against the rules of the cache and
+  the L2 and the port checker, and take ``PF_FLUSHED``, ``DEMAND_LATE``
+  and ``STALE_DROPS`` as the design counts them. Invalidations and fill
+  errors come only in the prefetch cases.
+- Fetch stalls on cache misses in the five ``CASE_MEMORY`` cases (see
+  `Running the tests`_).
 
 Readings of the specification
 -----------------------------

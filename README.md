@@ -5,7 +5,9 @@ application core, written by hand in SystemVerilog. It predicts one 32-byte
 fetch block per cycle with up to two branches per block, runs ahead of
 instruction fetch through a 64-entry fetch target queue, and recovers its
 global history, path history, return stack and loop counts exactly after
-every redirect. The tables learn only at commit.
+every redirect. The tables learn only at commit. A fetch-directed
+prefetcher walks the queue ahead of fetch and requests the missing
+instruction lines from the L2 through its own miss queue.
 
 This is release 1.1, which adds an indirect target predictor. The `ID`
 register reads 0x44420101: part 0x4442, release 1.1. The whole block is
@@ -14,7 +16,15 @@ the slow and fast corners, and the routed netlist is proved equal to the
 RTL.
 
 ```
-                 +--------------------------------------------------+
+                 +-----------------------+  lines  +------------------------+
+   probe <-------|  prefetch scan:       |-------->|  miss queue: 16        |----> L2 request
+   probe rsp --->|  prefetch pointer,    |         |  entries, 2 kept for   |<---- L2 fill
+                 |  scan register,       |         |  demand, 2-beat skid   |----> refill
+                 |  8-line filter        |         |  buffer, retiring      |<---- demand miss
+                 +-----------+-----------+         |  window                |<---- invalidation
+                             ^ final entries       +------------+-----------+
+                             |                                  ^ redirect release
+                 +-----------+----------------------------------+---+
    redirect ---->|  FTQ: 64 entries, BPU / fetch / commit pointers  |----> fetch request
    commit ------>|  fetch fields in flops, training meta memory     |----> fetch flush
                  +--------+-----------------------+--------------+--+
@@ -36,7 +46,7 @@ RTL.
                                        +--------------------+
                  +--------------------------------------------------+
    APB3 <------->|  registers: enables, table flush, status, errors, |
-                 |  24 event counters of 64 bits                    |
+                 |  34 event counters of 64 bits                    |
                  +--------------------------------------------------+
 ```
 
@@ -64,10 +74,24 @@ RTL.
   and one speculative slot per queue entry, restored exactly.
 - Fetch target queue of 64 entries with a four-stage commit update
   pipeline.
+- Fetch-directed instruction prefetcher that walks the final queue entries
+  ahead of fetch and probes the instruction cache for each block's line,
+  and for the next line when a taken 4-byte instruction runs into it. A
+  filter of the last 8 lines probed drops repeats, and no probe is sent
+  while a demand miss waits or the miss queue lacks room for its result.
+- Miss queue of 16 entries in flops, the block's only path to the L2 for
+  instruction lines, which takes the cache's demand misses as well as the
+  prefetches, so a line is requested once. Two entries are kept for demand
+  misses, a demand miss merges into a prefetch of its line, fills pass to
+  the cache through a two-beat skid buffer, and each installed line stays
+  in a retiring window for two cycles so that a probe that raced the
+  install opens no second request. After a `fence.i` invalidation, no
+  line read before it is installed.
 - APB3 register unit with enables for the micro-BTB, TAGE, loop predictor,
-  return stack and indirect target predictor, a table-flush command, sticky
-  errors with the offending index and 24 tear-free 64-bit event counters. The C header
-  `include/dbp_regs.h` gives the register map.
+  return stack, indirect target predictor and prefetcher, a table-flush
+  command, sticky errors with the offending index or fill ID and 34
+  tear-free 64-bit event counters. The C header `include/dbp_regs.h` gives
+  the register map.
 
 The interfaces and every prediction and training rule are specified in
 `doc/interface.rst` and `doc/prediction.rst`. `doc/microarchitecture.rst`
@@ -80,7 +104,8 @@ describes the pipeline, `doc/verification.rst` the testbench and
 |---|---|
 | `rtl/` | Design, one module per file, `rtl/dbp.f` lists it |
 | `include/` | C register header |
-| `dv/` | Reference model, testbenches, checkers, macro models, mutants, accuracy study |
+| `dv/` | Reference model, testbenches, checkers, macro models, instruction-cache and L2 models, mutants, accuracy study |
+| `dv/protocol/` | Murphi models of the miss queue, run by `make model` |
 | `dv/tests/cases/` | Programs and streams the project writes |
 | `doc/` | Specification and user guide (reStructuredText) |
 | `syn/` | Timing constraints, layout configuration and hooks, and the layout sign-off check |
@@ -111,8 +136,13 @@ unknown values and checks its control outputs through reset.
 `make synth` synthesizes the whole design at the slow corner,
 `make accuracy` runs the accuracy study on the model, `make accuracy-rtl`
 the short-trace study on the RTL and `make formal-planted` the deliberate
-faults that show every proved assertion can fire. None of these is part of
-`make ci`.
+faults that show every proved assertion can fire. `make prefetch` counts
+demand misses and fetch stall cycles per 1,000 instructions on the RTL
+with `CTRL.PF_EN` clear and set, over two large programs with the
+instruction-cache and L2 models, and needs the same cross compiler and
+QEMU as `make accuracy`. `make model` checks the two Murphi models of the
+miss queue in `dv/protocol/` with rumur (Debian package `rumur`), as
+`dv/protocol/README.rst` describes. None of these is part of `make ci`.
 
 ## Measured results
 
@@ -155,18 +185,23 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 344 tests: the top level against the reference model
+`make test` runs 444 tests. Every top-level test runs with models of the
+instruction cache and the L2, and in all but five of them fetch waits for
+its own misses. The tests are the top level against the reference model
 (44 cases, directed and random on fixed seeds, with backpressure, illegal
 indices, a full queue, back-to-back redirects, reset in mid-traffic, a
 random initial state, enable changes and table flushes under traffic), the
 indirect target predictor's cases (one for each review finding I1 to I5,
 enable changes under traffic and a useful-bit reset in a burst of
-mispredictions), the register and reset tests, the memory read, per-slot
-event and useful-counter reset cases, requests that meet on one entry, row
-or port, cases kept from long runs on new seeds, RTL accuracy cases on
-committed short traces, the unit testbenches of the fetch target queue and
-TAGE, unit tests of the history manager, loop predictor, return stack and
-memory wrapper, and the model's own tests.
+mispredictions), the prefetch cases (20, with the miss queue compared with
+its model in every cycle, one for each review finding P1 to P5 and three
+from the protocol models), the register and reset tests, the memory read,
+per-slot event and useful-counter reset cases, requests that meet on one
+entry, row or port, cases kept from long runs on new seeds, RTL accuracy
+cases on committed short traces, the unit testbenches of the fetch target
+queue, TAGE, the miss queue and the prefetch scan, unit tests of the
+history manager, loop predictor, return stack and memory wrapper, tests of
+the instruction-cache and L2 models, and the model's own tests.
 
 ## Known issues
 
