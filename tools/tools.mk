@@ -40,7 +40,8 @@ FORMAL_SIM_PATH := $(abspath dv/tests/top):$(abspath dv):$(abspath dv/tests)
 # Module, test, program, cycles and seed of each run
 FORMAL_SIM_CASES ?= top_cases,queue_full,recursion,12000,307 \
   top_regs,register_decode,tight_loop,0,703 \
-  top_reset,reset_first_access,random:36,12000,801
+  top_reset,reset_first_access,random:36,12000,801 \
+  top_prefetch,random_traffic,random:51,12000,1101
 
 .PHONY: formal-sim
 
