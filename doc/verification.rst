@@ -2121,7 +2121,7 @@ Formal
 
 ``make formal`` proves the properties that simulation reaches least
 easily, with SymbiYosys on small sizes of the units, and then runs the
-same properties as concurrent assertions of the bound checkers in three
+same properties as concurrent assertions of the bound checkers in four
 top-level tests on the team's simulator. The target fails when a proof
 fails, is undecided or runs past four minutes, and when a test fails or
 an assertion fires. The harnesses and ``.sby`` files are in
@@ -2288,10 +2288,14 @@ four proofs at a time, which took 17 seconds in all.
      - 4, 12
      - 8.7 s, 8.9 s
 
+The miss queue's proof, its environment and times are described in
+``dv/formal/README.rst``.
+
 The simulation half of the target runs ``queue_full`` on ``recursion``,
-``register_decode`` and ``reset_first_access`` with every bound checker,
-and took about 70 seconds. ``make formal-sim`` runs it alone, and the
-simulator command is in ``tools/tools.mk``.
+``register_decode``, ``reset_first_access`` and the prefetch run
+``random_traffic`` on ``random:51`` with every bound checker, and took
+about 150 seconds. ``make formal-sim`` runs it alone, and the simulator
+command is in ``tools/tools.mk``.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -2309,7 +2313,8 @@ without a fault passes them at any depth, and a failure can only come from
 the fault.
 The last run caught all 19 faults in about 90 seconds, two rows at a
 time. Rows P16 to P18 plant faults in the ITP's allocation and P19 in the
-meta that a commit trains with.
+meta that a commit trains with. Rows P20 to P25 plant faults in the miss
+queue and the prefetch scan, and ``dv/formal/README.rst`` lists them.
 
 In the simulator, the testbench ends a test at the first check of its
 own that fails. It catches the planted faults of the pointer order, the

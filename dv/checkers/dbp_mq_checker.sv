@@ -185,8 +185,12 @@ module dbp_mq_checker
   /* verilator lint_on SYNCASYNCNET */
 
   // Ready rules
+  // Each rule holds the reset itself. At the release edge the disable
+  // condition already sees the reset high, but the readys are sampled from
+  // before the edge, when they were still low.
+  /* verilator lint_off SYNCASYNCNET */
   a_miss_ready: assert property (
-    bpu_ic_miss_ready_o == (!pf_mq_due_i && budget >= 1))
+    bpu_ic_miss_ready_o == (rst_ni && !pf_mq_due_i && budget >= 1))
   else $error("demand miss ready %0d with %0d entries to spare, due %0d",
               bpu_ic_miss_ready_o, budget, pf_mq_due_i);
 
@@ -196,11 +200,13 @@ module dbp_mq_checker
   else $error("probe room %0d with %0d entries to spare", mq_pf_room_o, budget);
 
   a_fill_ready: assert property (
-    bpu_l2_fill_ready_o == (skid_count_i < ($bits(skid_count_i))'(SkidDepth)))
+    bpu_l2_fill_ready_o == (rst_ni && skid_count_i < ($bits(skid_count_i))'(SkidDepth)))
   else $error("fill ready %0d with %0d beats buffered", bpu_l2_fill_ready_o, skid_count_i);
 
-  a_inval_ready: assert property (bpu_ic_inval_ready_o == (!mid_line_q && !first_out))
+  a_inval_ready: assert property (
+    bpu_ic_inval_ready_o == (rst_ni && !mid_line_q && !first_out))
   else $error("invalidation ready %0d, mid-line %0d", bpu_ic_inval_ready_o, mid_line_q);
+  /* verilator lint_on SYNCASYNCNET */
 
   a_inval_to_scan: assert property (mq_pf_inval_o == inval_fire)
   else $error("invalidation to the scan differs from the one taken");

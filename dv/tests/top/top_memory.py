@@ -221,9 +221,14 @@ class MemoryPorts:
         """Every output port and prefetch trace output, as integers."""
         if not self.full:
             self.watch()
-        values = {name: int(self.handles[name].value) for name in OUTPUT_PORTS}
-        values.update({name: int(trace.value) for name, trace in self.trace_handles.items()})
+        values = {name: self._number(self.handles[name].value) for name in OUTPUT_PORTS}
+        values.update({name: self._number(trace.value) for name, trace in self.trace_handles.items()})
         return values
+
+    @staticmethod
+    def _number(value):
+        """A payload may hold unknown bits while its valid is low, which reads as -1."""
+        return int(value) if value.is_resolvable else -1
 
     def drive(self, drive):
         values = (drive or IDLE_DRIVE).values()
