@@ -113,6 +113,7 @@ module dbp_mq_checker
 
   // Follow the refill port and the L2 channel
   logic mid_line_q;
+  pline_t mid_line_pline_q;
   logic l2_open_q;
   logic [MqIdWidth-1:0] l2_open_id_q;
   logic [(1<<MqIdWidth)-1:0] l2_owed_q;
@@ -121,6 +122,7 @@ module dbp_mq_checker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mid_line_q   <= 1'b0;
+      mid_line_pline_q <= '0;
       l2_open_q    <= 1'b0;
       l2_open_id_q <= '0;
       l2_owed_q    <= '0;
@@ -129,6 +131,7 @@ module dbp_mq_checker
       history_q <= 1'b1;
       if (refill_fire) begin
         mid_line_q <= !bpu_ic_refill_o.last;
+        mid_line_pline_q <= bpu_ic_refill_o.pline;
       end
       if (fill_fire) begin
         l2_open_q    <= !l2_bpu_fill_i.last;
@@ -242,11 +245,11 @@ module dbp_mq_checker
   else $error("stale beat of entry %0d presented to the cache", skid_head_id_i);
 
   // Rules of the instruction cache
-  // The cache may withdraw a waiting miss in the cycle it takes the last beat of that line
+  // The cache may withdraw a waiting miss while its line is mid-way on the refill port
   a_ic_miss_held: assert property (
     ic_bpu_miss_valid_i && !bpu_ic_miss_ready_o |=>
     (ic_bpu_miss_valid_i && $stable(ic_bpu_miss_i))
-    || (refill_fire && bpu_ic_refill_o.last && bpu_ic_refill_o.pline == $past(ic_bpu_miss_i)))
+    || (!ic_bpu_miss_valid_i && mid_line_q && mid_line_pline_q == $past(ic_bpu_miss_i)))
   else $error("cache withdrew or changed a demand miss before it was taken");
 
   a_ic_miss_installing: assert property (
