@@ -1924,8 +1924,10 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
      - A sweep starts with a block past s0 or a live entry that holds an
        indirect slot, and a commit of a taken indirect jump or call that
        does not train
-   * - ``pf_probe``
-     - A probe taken
+   * - ``pf_probe``, ``pf_line_b``, ``pf_no_xlate``
+     - A probe taken, one taken for the second line of a block that ends
+       with a taken 4-byte instruction in the last halfword of its line,
+       and a response without a translation
    * - ``pf_final_moved_back``, ``pf_final_behind_scan``,
        ``pf_fetch_passes_scan``
      - A redirect moves the final pointer back, one leaves the last probed
@@ -1942,8 +1944,14 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
        waiting, issued or filling, and a late merge is counted
    * - ``mq_demand_skips_stale``
      - A demand miss opens an entry beside a stale prefetch of its line
-   * - ``mq_prefetch_drop_retiring``, ``mq_prefetch_drop_filled``
-     - A probe result meets its line retiring or filled and is dropped
+   * - ``mq_prefetch_drop_w``, ``mq_prefetch_drop_wait``,
+       ``mq_prefetch_drop_issued``, ``mq_prefetch_drop_fill1``,
+       ``mq_prefetch_drop_filled``, ``mq_prefetch_drop_retiring``
+     - A probe result meets its line in the write stage, waiting, issued,
+       filling, filled or retiring, and is dropped
+   * - ``mq_prefetch_drop_issued_stale``
+     - A probe result is dropped by a stale entry of its line that holds a
+       demand miss
    * - ``mq_prefetch_meets_w_merge``
      - A probe result meets a demand merge in the write stage into an entry
        that an invalidation has just made stale
@@ -1953,10 +1961,12 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``mq_miss_withdrawn``
      - The cache withdraws a waiting demand miss to take the last beat of
        its line
-   * - ``mq_inval_frees_wait``, ``mq_inval_stales_issued``,
-       ``mq_inval_request_held``, ``mq_inval_stales_skid``
-     - An invalidation frees a waiting prefetch, and marks stale an issued
-       line, a line in the request register and beats in the skid buffer
+   * - ``mq_inval_frees_wait``, ``mq_inval_frees_retiring``,
+       ``mq_inval_stales_issued``, ``mq_inval_request_held``,
+       ``mq_inval_stales_skid``
+     - An invalidation frees a waiting prefetch and a retiring entry, and
+       marks stale an issued line, a line in the request register and
+       beats in the skid buffer
    * - ``mq_inval_waits_midline``, ``mq_first_beat_withdrawn``
      - An invalidation waits while a line is mid-way on the refill port,
        and a presented first beat is withdrawn for it
@@ -1965,8 +1975,12 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
      - An invalidation taken while a demand miss waits with ready low, one
        that keeps a waiting demand line, a stale demand line requested
        again, and a stale beat dropped
-   * - ``mq_release_spares_merge``
-     - A redirect spares a waiting prefetch that a demand miss merges into
+   * - ``mq_release_frees``, ``mq_release_spares_merge``
+     - A redirect frees a waiting prefetch, and spares one that a demand
+       miss merges into
+   * - ``mq_head_held_for_merge``
+     - The beat at the skid buffer's head is held in the cycle in which a
+       demand miss merges into its entry
    * - ``mq_full_probes_in_flight``, ``mq_demand_waits_for_entry``,
        ``mq_demand_waits_for_results``
      - No room with probes in flight, and a demand miss that waits for an
@@ -1978,9 +1992,11 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``mq_error_demand_line``, ``mq_error_prefetch_line``
      - A refill beat with the error flag on a demand line and on a
        prefetch line
-   * - ``mq_protocol_unknown_id``, ``mq_protocol_after_last``
-     - Fill beats with an ID that has nothing outstanding and after a last
-       beat
+   * - ``mq_protocol_unknown_id``, ``mq_protocol_after_last``,
+       ``mq_protocol_unasked``
+     - Fill beats with an ID that has nothing outstanding, after a last
+       beat, and for the request that still waits on the L2 request
+       channel
    * - ``mq_reset_fills_outstanding``, ``mq_miss_first_cycle``
      - A reset with lines in flight to the L2, and a demand miss taken in
        the first cycle after the release
@@ -2034,10 +2050,12 @@ kept in ``dv/coverage/exclusions.csv``, one point a row, with the text
 that its line must still hold and the reason that no test can reach it.
 An excluded point that a test reaches fails the target.
 
-The last full run, on the complete design, printed the figures below.
-All 344 tests passed, and all 171 cover points were hit. The four
-exclusions are the two checkpoint-offset functions of ``dbp_pkg``, which
-only elaboration evaluates.
+The last full run, on the complete design with the prefetcher, printed
+the figures below. All 448 tests passed, and all 228 cover points were
+hit. The four exclusions are the two checkpoint-offset functions of
+``dbp_pkg``, which only elaboration evaluates. The run took 30 minutes
+on eight cores when it had to build the simulators, and 6 minutes when
+it could reuse them.
 
 .. list-table::
    :header-rows: 1
@@ -2052,8 +2070,8 @@ only elaboration evaluates.
      - 199 of 199
      - 66 of 66
    * - ``dbp_ftq``
-     - 166 of 166
-     - 86 of 86
+     - 190 of 190
+     - 96 of 96
    * - ``dbp_hist``
      - 71 of 71
      - 35 of 35
@@ -2064,10 +2082,10 @@ only elaboration evaluates.
      - 1 of 1
      - 2 of 2
    * - ``dbp_itp``
-     - 69 of 69
+     - 72 of 72
      - 12 of 12
    * - ``dbp_itp_train``
-     - 119 of 119
+     - 120 of 120
      - 41 of 41
    * - ``dbp_loop``
      - 121 of 121
@@ -2075,6 +2093,12 @@ only elaboration evaluates.
    * - ``dbp_loop_train``
      - 150 of 150
      - 43 of 43
+   * - ``dbp_mq``
+     - 205 of 205
+     - 77 of 77
+   * - ``dbp_pf``
+     - 86 of 86
+     - 44 of 44
    * - ``dbp_pkg``
      - 47 of 47
      - 11 of 11
@@ -2088,7 +2112,7 @@ only elaboration evaluates.
      - 210 of 210
      - 113 of 113
    * - ``dbp_regs``
-     - 115 of 115
+     - 130 of 130
      - 51 of 52
    * - ``dbp_rst_sync``
      - 5 of 5
@@ -2103,14 +2127,23 @@ only elaboration evaluates.
      - 217 of 217
      - 65 of 65
    * - ``dbp_top``
-     - 39 of 39
+     - 45 of 45
      - none
    * - ``dbp_ubtb``
      - 46 of 46
      - 18 of 18
    * - Block
-     - 2,010 of 2,010 (100.0%)
-     - 704 of 705 (99.9%)
+     - 2,350 of 2,350 (100.0%)
+     - 835 of 836 (99.9%)
+
+The top-level runs alone reach every line and branch of ``dbp_pf``,
+``dbp_mq`` and the lines that the prefetcher added to ``dbp_ftq`` and
+``dbp_regs``, and so do the two unit testbenches alone for their units.
+Note that many rules of the scan and the miss queue sit in continuous
+assignments, which carry no point. The second line of a block, the
+response without a translation and the fill beat for a request that the
+L2 has not taken are therefore checked by ``pf_line_b``, ``pf_no_xlate``
+and ``mq_protocol_unasked`` rather than by the figures.
 
 The one branch never reached is the carry into the high half of a counter
 in ``dbp_regs``, which needs 2^32 events. It is not excluded, and

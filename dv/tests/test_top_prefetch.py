@@ -6,6 +6,7 @@ from test_top import case_name, run_case, top_build  # noqa: F401
 
 # The L2 breaks its own rules on purpose there, so its bound assertions are off
 PROTOCOL_FAULTS = ["+dbp_l2_protocol_errors"]
+PROTOCOL_TESTS = ("protocol_errors", "protocol_unasked")
 
 # Test, program, cycles (the limit of each steered phase), seed, cover points the run must hit
 CASES = [
@@ -29,6 +30,9 @@ CASES = [
     ("murphi_stale_merge", "random:67", 12000, 1118, []),
     ("murphi_reissue_error", "random:68", 12000, 1119, []),
     ("murphi_miss_withdrawn", "random:69", 12000, 1120, []),
+    ("line_cross", "line_cross", 6000, 1121, []),
+    ("no_translation", "random:70", 8000, 1122, []),
+    ("protocol_unasked", "random:71", 6000, 1123, []),
 ]
 
 
@@ -37,5 +41,5 @@ CASES = [
 )
 def test_top_prefetch(top_build, case):  # noqa: F811
     test, program, cycles, seed, cover = case
-    plusargs = PROTOCOL_FAULTS if test == "protocol_errors" else []
+    plusargs = PROTOCOL_FAULTS if test in PROTOCOL_TESTS else []
     run_case(top_build, "top_prefetch", test, program, cycles, seed, plusargs=plusargs, cover=cover)

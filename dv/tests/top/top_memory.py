@@ -654,13 +654,15 @@ class L2:
         self.held_request = None
         self.faults = []
         self.last_id = None
+        self.last_fault_id = None
 
     def inject_fault(self, kind):
         """Send one beat that breaks the fill protocol, between lines: "orphan", a beat
         with an ID that has nothing outstanding, or "extra", a beat with the ID of
         the line just finished. Both carry the last flag, so that no state of the
-        entry can take them as a first beat."""
-        if kind not in ("orphan", "extra"):
+        entry can take them as a first beat. "unasked" is a whole line for the
+        request that waits on the request channel, which the L2 has not taken."""
+        if kind not in ("orphan", "extra", "unasked"):
             raise ValueError(f"unknown fill fault {kind}")
         self.faults.append(kind)
 
@@ -695,6 +697,7 @@ class L2:
             self.presented = None
             self.stats["fill_beats"] += 1
             if beat.fault is not None:
+                self.last_fault_id = beat.id
                 self.events["mq_fill_protocol_error"] += 1
                 self.fault_log.append((cycle, beat.fault, beat.id))
                 self.log.info("cycle %d: L2 fill fault %s with ID %d taken", cycle, beat.fault, beat.id)
@@ -752,6 +755,18 @@ class L2:
                 free = [number for number in range(MQ_IDS) if number not in self.pending]
                 if free:
                     number = rng.choice(free)
+            elif kind == "unasked":
+                # Send both beats, so that the channel still carries whole lines. The
+                # request ready stays low until the last of them is taken.
+                if self.held_request is not None and self.held_request[1] not in self.pending:
+                    number = self.held_request[1]
+                    self.faults[0] = "unasked_last"
+                    return FillBeat(number, fill_data(0, 0, 0), False, False, None, kind)
+            elif kind == "unasked_last":
+                number = self.last_fault_id
+                if number is not None:
+                    self.faults.pop(0)
+                    return FillBeat(number, fill_data(0, 0, 1), True, False, None, "unasked")
             elif self.last_id is not None and self.last_id not in self.pending:
                 number = self.last_id
             if number is not None:
@@ -807,7 +822,7 @@ class Memory:
     The models are cache, l2 and the fetch side of the cache (cache.fetch,
     cache.fetch_waiting), and their settings are knobs, which can be changed
     between cycles. cache.invalidate() raises an invalidation and
-    l2.inject_fault("orphan" or "extra") a fill protocol fault. event_model,
+    l2.inject_fault("orphan", "extra" or "unasked") a fill protocol fault. event_model,
     when set to fn(cycle), gives the prefetch and miss-queue events that the
     bench expects in each cycle, in place of those the ports show.
     """

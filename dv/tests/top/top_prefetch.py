@@ -23,7 +23,7 @@ from model.prefetch import (
 from top_backend import Knobs
 from top_bench import RESET, Bench, CheckFailure
 from top_cases import Harness, load_program, required, settings
-from top_memory import MemoryKnobs
+from top_memory import LINE_SHIFT, PAGE_LINES, MemoryKnobs
 
 COUNTER_BASE = 0x040
 FIRST_COUNTER = 24
@@ -45,6 +45,13 @@ EVENT_BITS = (
     ("PF_PRESENT", 12, 1),
     ("PF_PROBES", 13, 1),
 )
+
+# Cover point of each fill fault of the L2 model
+PROTOCOL_COVER = {
+    "orphan": "mq_protocol_unknown_id",
+    "extra": "mq_protocol_after_last",
+    "unasked": "mq_protocol_unasked",
+}
 
 # Cycles of stimulus kept for a failure report
 HISTORY_CYCLES = 6
@@ -449,7 +456,10 @@ class PrefetchScoreboard:
         if step.fill_error is not None:
             kinds = [kind for taken, kind, _ in self.bench.l2.fault_log if taken == cycle]
             for kind in kinds:
-                cover["mq_protocol_unknown_id" if kind == "orphan" else "mq_protocol_after_last"] += 1
+                # Count the first beat only, which nothing but the request register refuses
+                if kind == "unasked" and (inputs.fill.last or states[inputs.fill.id] != State.ISSUED):
+                    continue
+                cover[PROTOCOL_COVER[kind]] += 1
         refill = step.refill_taken
         if refill is not None and refill.error:
             cover["mq_error_demand_line" if refill.demand else "mq_error_prefetch_line"] += 1
@@ -1181,6 +1191,75 @@ async def backpressure(dut):
     await harness.power_on()
     await harness.run(config["cycles"])
     await harness.close(required("mq_refill_held", "mq_skid_full", "mq_l2_request_held"))
+
+
+@cocotb.test()
+async def line_cross(dut):
+    """Blocks that end with a 4-byte jump in the last halfword of a line probe the next line too."""
+    harness, config = make_prefetch_bench(dut, small_cache())
+    await harness.power_on()
+    await harness.run_until_cover(["pf_line_b"], config["cycles"])
+
+    # Add invalidations, which empty the filter
+    harness.knobs.inval_rate = 0.01
+    await harness.run(config["cycles"] // 2)
+    harness.knobs.inval_rate = 0.0
+    count = harness.scoreboard.cover["pf_line_b"]
+    dut._log.info("%d probes of a block's second line taken", count)
+    await harness.close(required("pf_line_b", "mq_prefetch_open", "mq_inval_frees_wait"))
+
+
+@cocotb.test()
+async def no_translation(dut):
+    """Probes of a page without a translation are counted and dropped, and fetch still misses there."""
+    harness, config = make_prefetch_bench(dut, small_cache(probe_ready_rate=1.0))
+    program = harness.bench.program
+    pages = sorted({(pc >> LINE_SHIFT) // PAGE_LINES for pc in program.insts})
+    dut._log.info("program pages %s", ", ".join(f"{page:#x}" for page in pages))
+
+    # Take the translation of the main page away, then of every other page
+    harness.knobs.untranslated_pages = {pages[0]}
+    await harness.power_on()
+    await harness.run_until_cover(["pf_no_xlate"], config["cycles"])
+    await harness.run(config["cycles"] // 4)
+    harness.knobs.untranslated_pages = set(pages[1::2])
+    await harness.run(config["cycles"] // 4)
+    harness.knobs.untranslated_pages = set()
+    await harness.run(config["cycles"] // 4)
+    await harness.close(required("pf_no_xlate", "mq_prefetch_open", "mq_demand_open"))
+
+
+@cocotb.test()
+async def protocol_unasked(dut):
+    """A first beat for the request that still waits on the L2 request channel."""
+    harness, config = make_prefetch_bench(dut, small_cache())
+    await harness.power_on()
+    await harness.run(config["cycles"] // 4)
+    l2 = harness.bench.l2
+    cover = harness.scoreboard.cover
+    for _ in range(3):
+        seen = cover["mq_protocol_unasked"]
+        l2.inject_fault("unasked")
+        await harness.run_until(
+            lambda seen=seen: cover["mq_protocol_unasked"] > seen, 2000, "beat for a request not yet taken"
+        )
+        await harness.run(200)
+    first = l2.fault_log[0][2]
+
+    # ERR keeps the first ID until it is cleared
+    read = harness.apb.read(ERR_ADDR)
+    await harness.wait_apb()
+    fill_id = (read.rdata >> ERR_FILL_ID_SHIFT) & ERR_FILL_ID_MASK
+    if not read.rdata & ERR_FILL or fill_id != first:
+        raise CheckFailure(f"{read}: expected ERR.FILL set with FILL_ID {first}")
+    harness.apb.write(ERR_ADDR, ERR_FILL)
+    again = harness.apb.read(ERR_ADDR)
+    await harness.wait_apb()
+    if again.rdata & ERR_FILL:
+        raise CheckFailure(f"{again}: expected ERR.FILL clear after its write")
+    dut._log.info("ERR.FILL set with ID %d by a beat for a request not yet taken, and cleared", first)
+    await harness.run(config["cycles"] // 4)
+    await harness.close()
 
 
 # Cases of the design review
