@@ -352,6 +352,9 @@ branches labelled ``A`` and ``B``.
        the rows that commits are writing
    * - ``straddle``
      - 4-byte branches, jumps, calls and returns at offset 15
+   * - ``line_cross``
+     - A ring of ten blocks, each ending with a taken 4-byte jump at the
+       last offset of its line's upper chunk
    * - ``alias``
      - Two chunks that share a BTB set and tag, so each sees the other's
        branches
@@ -1026,8 +1029,24 @@ cycle limit. ``random_traffic`` and ``backpressure`` run their streams for
      - A demand miss raised for a prefetch line whose beats wait in the
        skid buffer while probe responses are due, which the cache
        withdraws to take the last beat
+   * - ``line_cross``
+     - ``line_cross``
+     - Blocks that end with a taken 4-byte jump across the end of their
+       line, so that the scan probes the next line too, then
+       invalidations
+   * - ``no_translation``
+     - Random program 70
+     - Probes answered without translation while the cache model takes
+       the main page's translation away, then every other page's, with
+       ``PF_NO_XLATE`` against the model
+   * - ``protocol_unasked``
+     - Random program 71
+     - Lines whose beats arrive for the ID that still waits on the L2
+       request channel, dropped as protocol errors, with ``ERR.FILL``
+       holding the first ID
 
-``protocol_errors`` runs with ``+dbp_l2_protocol_errors``, which turns off
+``protocol_errors`` and ``protocol_unasked`` run with
+``+dbp_l2_protocol_errors``, which turns off
 the L2 rules of ``dbp_mq_checker`` for the beats that break them on
 purpose. ``pointers`` and ``review_p3`` replay 2% of the blocks, so that
 redirects move the final pointer back often.
