@@ -163,9 +163,9 @@ prefetcher was added, and have not been run again.
 | Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 43.2% fewer conditional mispredictions (96.53 against 169.96 per 1,000 conditional branches) over the first 50,000 instructions of each of the 14 workloads, with the loop predictor off; the model in the same harness gives 43.9% | `make accuracy-rtl` |
 | Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
-| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,010), 99.9% of branches (704 of 705; the counter carry into bit 32, which is proved instead); all 171 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
-| Mutants | 30 one-line faults, every one killed or at most two waived | 40 of 40 killed (the 30 rows of release 1.0 and 10 drawn on the indirect target predictor and the lines changed for it), none waived | `make mutants` |
-| Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, the ITP's allocation rule and each commit training with its own entry's meta among them, and 19 planted faults caught | `make formal`, `make formal-planted` |
+| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,350), 99.9% of branches (835 of 836; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (86, 44) and `dbp_mq` (205, 77) hit; all 228 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
+| Mutants | 30 one-line faults, every one killed or at most two waived | 52 rows: the 30 of release 1.0, 10 drawn on the indirect target predictor and 12 drawn on the prefetch scan, the miss queue and the lines changed for them (7 control, 5 datapath). Of the 12 new rows 11 are killed and M052, equivalent at the ports, is waived | `make mutants` |
+| Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, among them the ITP's allocation rule, each commit training with its own entry's meta, and the miss queue's one live entry per line, no demand entry freed without its refill and no stale beat passed on (depth 6); 25 planted faults, the six of the miss queue and the scan caught | `make formal`, `make formal-planted` |
 | Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 72.3 ps of worst setup slack, with the prefetcher, on the path from the commit port into the history head; 243,915 cells including 130 register file macros, 42,990 of them registers, 64,701 µm² in all. The new ports have no input and output delays of their own in `syn/dbp.sdc` yet | `make synth` |
 | Prefetch figure | (reported, no target) | demand misses per 1,000 instructions 59.54 to 13.53 on `large_phases` and 62.22 to 14.63 on `large_walk`, fetch stall cycles per 1,000 instructions 2,160.7 to 334.8 and 2,247.9 to 360.8, `CTRL.PF_EN` 0 against 1, over 120,000 instructions each (IPC 0.40 to 1.24 and 0.38 to 1.19). Cache model 32 KiB, 8 ways, 64-byte lines, tree pseudo-LRU; L2 latency 20 to 40 cycles with fills out of order; probe, refill and L2 ready 0.8, 0.85 and 0.8; no errors or invalidations | `make prefetch` |
 | Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +133.9 ps (redirect index port into the queue's flush index), worst hold slack +39.0 ps, after extraction | `make pnr` |
