@@ -211,6 +211,15 @@ module dbp_tb
   logic       [31:0] rtl_apb_prdata;
   logic              rtl_apb_pready;
   logic              rtl_apb_pslverr;
+  logic              rtl_probe_valid;
+  vline_t            rtl_probe;
+  logic              rtl_miss_ready;
+  logic              rtl_l2_req_valid;
+  l2_req_t           rtl_l2_req;
+  logic              rtl_fill_ready;
+  logic              rtl_refill_valid;
+  refill_t           rtl_refill;
+  logic              rtl_inval_ready;
 
   dbp_top u_dut (
       .clk_i                   (dut_clk),
@@ -234,25 +243,25 @@ module dbp_tb
       .apb_prdata_o            (rtl_apb_prdata),
       .apb_pready_o            (rtl_apb_pready),
       .apb_pslverr_o           (rtl_apb_pslverr),
-      .bpu_ic_probe_valid_o    (probe_valid_o),
+      .bpu_ic_probe_valid_o    (rtl_probe_valid),
       .ic_bpu_probe_ready_i    (probe_ready_i),
-      .bpu_ic_probe_o          (probe_vline_o),
+      .bpu_ic_probe_o          (rtl_probe),
       .ic_bpu_probe_rsp_valid_i(probe_rsp_valid_i),
       .ic_bpu_probe_rsp_i      (probe_rsp),
       .ic_bpu_miss_valid_i     (miss_valid_i),
-      .bpu_ic_miss_ready_o     (miss_ready_o),
+      .bpu_ic_miss_ready_o     (rtl_miss_ready),
       .ic_bpu_miss_i           (miss_pline_i),
-      .bpu_l2_req_valid_o      (l2_req_valid_o),
+      .bpu_l2_req_valid_o      (rtl_l2_req_valid),
       .l2_bpu_req_ready_i      (l2_req_ready_i),
-      .bpu_l2_req_o            (l2_req),
+      .bpu_l2_req_o            (rtl_l2_req),
       .l2_bpu_fill_valid_i     (fill_valid_i),
-      .bpu_l2_fill_ready_o     (fill_ready_o),
+      .bpu_l2_fill_ready_o     (rtl_fill_ready),
       .l2_bpu_fill_i           (l2_fill),
-      .bpu_ic_refill_valid_o   (refill_valid_o),
+      .bpu_ic_refill_valid_o   (rtl_refill_valid),
       .ic_bpu_refill_ready_i   (refill_ready_i),
-      .bpu_ic_refill_o         (refill),
+      .bpu_ic_refill_o         (rtl_refill),
       .ic_bpu_inval_valid_i    (inval_valid_i),
-      .bpu_ic_inval_ready_o    (inval_ready_o)
+      .bpu_ic_inval_ready_o    (rtl_inval_ready)
   );
 
 `ifdef DBP_NETLIST
@@ -271,6 +280,16 @@ module dbp_tb
       .apb_pwrite_i        (apb_pwrite_i),
       .apb_paddr_i         (apb_paddr_i),
       .apb_pwdata_i        (apb_pwdata_i),
+      .probe_ready_i       (probe_ready_i),
+      .probe_rsp_valid_i   (probe_rsp_valid_i),
+      .probe_rsp_i         (probe_rsp),
+      .miss_valid_i        (miss_valid_i),
+      .miss_i              (miss_pline_i),
+      .l2_req_ready_i      (l2_req_ready_i),
+      .fill_valid_i        (fill_valid_i),
+      .fill_i              (l2_fill),
+      .refill_ready_i      (refill_ready_i),
+      .inval_valid_i       (inval_valid_i),
       .rtl_req_valid_i     (rtl_req_valid),
       .rtl_req_i           (rtl_req),
       .rtl_flush_valid_i   (rtl_flush_valid),
@@ -280,6 +299,15 @@ module dbp_tb
       .rtl_apb_prdata_i    (rtl_apb_prdata),
       .rtl_apb_pready_i    (rtl_apb_pready),
       .rtl_apb_pslverr_i   (rtl_apb_pslverr),
+      .rtl_probe_valid_i   (rtl_probe_valid),
+      .rtl_probe_i         (rtl_probe),
+      .rtl_miss_ready_i    (rtl_miss_ready),
+      .rtl_l2_req_valid_i  (rtl_l2_req_valid),
+      .rtl_l2_req_i        (rtl_l2_req),
+      .rtl_fill_ready_i    (rtl_fill_ready),
+      .rtl_refill_valid_i  (rtl_refill_valid),
+      .rtl_refill_i        (rtl_refill),
+      .rtl_inval_ready_i   (rtl_inval_ready),
       .req_valid_o         (req_valid_o),
       .req_o               (fetch_req),
       .flush_valid_o       (flush_valid_o),
@@ -288,7 +316,16 @@ module dbp_tb
       .commit_ready_o      (commit_ready_o),
       .apb_prdata_o        (apb_prdata_o),
       .apb_pready_o        (apb_pready_o),
-      .apb_pslverr_o       (apb_pslverr_o)
+      .apb_pslverr_o       (apb_pslverr_o),
+      .probe_valid_o       (probe_valid_o),
+      .probe_o             (probe_vline_o),
+      .miss_ready_o        (miss_ready_o),
+      .l2_req_valid_o      (l2_req_valid_o),
+      .l2_req_o            (l2_req),
+      .fill_ready_o        (fill_ready_o),
+      .refill_valid_o      (refill_valid_o),
+      .refill_o            (refill),
+      .inval_ready_o       (inval_ready_o)
   );
 `else
   assign req_valid_o      = rtl_req_valid;
@@ -300,6 +337,15 @@ module dbp_tb
   assign apb_prdata_o     = rtl_apb_prdata;
   assign apb_pready_o     = rtl_apb_pready;
   assign apb_pslverr_o    = rtl_apb_pslverr;
+  assign probe_valid_o    = rtl_probe_valid;
+  assign probe_vline_o    = rtl_probe;
+  assign miss_ready_o     = rtl_miss_ready;
+  assign l2_req_valid_o   = rtl_l2_req_valid;
+  assign l2_req           = rtl_l2_req;
+  assign fill_ready_o     = rtl_fill_ready;
+  assign refill_valid_o   = rtl_refill_valid;
+  assign refill           = rtl_refill;
+  assign inval_ready_o    = rtl_inval_ready;
 `endif
 
   // Unpack the fetch request
