@@ -27,3 +27,46 @@ set_input_delay -max [expr {$port_share_max * $clock_period}] -clock $port_clock
 set_input_delay -min [expr {$port_share_min * $clock_period}] -clock $port_clock $data_inputs
 set_output_delay -max [expr {$port_share_max * $clock_period}] -clock $port_clock [all_outputs]
 set_output_delay -min [expr {$port_share_min * $clock_period}] -clock $port_clock [all_outputs]
+
+# Prefetch and miss-queue ports
+set probe_inputs [get_ports {ic_bpu_probe_ready_i ic_bpu_probe_rsp_valid_i ic_bpu_probe_rsp_i*}]
+set miss_inputs [get_ports {ic_bpu_miss_valid_i ic_bpu_miss_i*}]
+set fill_inputs [get_ports {l2_bpu_fill_valid_i l2_bpu_fill_i*}]
+set handshake_inputs [get_ports {l2_bpu_req_ready_i ic_bpu_refill_ready_i ic_bpu_inval_valid_i}]
+set request_outputs [get_ports {bpu_l2_req_valid_o bpu_l2_req_o*}]
+set cache_outputs [get_ports {bpu_ic_probe_valid_o bpu_ic_probe_o* bpu_ic_miss_ready_o
+  bpu_l2_fill_ready_o bpu_ic_refill_valid_o bpu_ic_refill_o* bpu_ic_inval_ready_o}]
+
+# The demand miss line and a missing probe response go through the 16 line
+# compares of the miss queue in their own cycle, and the probe ready steps the
+# scan pointer, which selects the FTQ entry read in the same cycle. They keep
+# the budget of the fetch-side inputs.
+set_input_delay -max [expr {0.30 * $clock_period}] -clock $port_clock $probe_inputs
+set_input_delay -max [expr {0.30 * $clock_period}] -clock $port_clock $miss_inputs
+
+# A fill beat is checked against its entry's state and the request register
+# before the skid buffer takes it, so it keeps the same budget
+set_input_delay -max [expr {0.30 * $clock_period}] -clock $port_clock $fill_inputs
+
+# The L2 request ready, the refill ready and the invalidation change the state
+# of every entry and the choice of the next request in their own cycle
+set_input_delay -max [expr {0.30 * $clock_period}] -clock $port_clock $handshake_inputs
+
+# Hold on these inputs assumes a register of the cache or the L2 on a like
+# clock tree, with only its clock-to-Q and a short wire before the port
+set_input_delay -min [expr {0.05 * $clock_period}] -clock $port_clock \
+  [concat $probe_inputs $miss_inputs $fill_inputs $handshake_inputs]
+
+# The L2 request leaves straight from the request register, so the L2 gets
+# half the period for its arbitration
+set_output_delay -max [expr {0.50 * $clock_period}] -clock $port_clock $request_outputs
+
+# The cache-side outputs pass a filter compare, the budget of free entries or
+# the line table mux after their registers, and the readys are qualified by
+# the synchronized reset, whose buffer tree is only known after placement.
+# The cache gets 0.40 of the period for its tag read and refill write.
+set_output_delay -max [expr {0.40 * $clock_period}] -clock $port_clock $cache_outputs
+
+# Hold at the receiver is the same as on the fetch-side outputs
+set_output_delay -min [expr {0.05 * $clock_period}] -clock $port_clock \
+  [concat $request_outputs $cache_outputs]

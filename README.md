@@ -148,8 +148,9 @@ miss queue in `dv/protocol/` with rumur (Debian package `rumur`), as
 
 Each figure names the make target that measured it. The targets are the
 requirement's, and a figure below its target fails its test. The layout,
-equivalence and gate-level rows were measured on release 1.1, before the
-prefetcher was added, and have not been run again.
+equivalence and gate-level rows were measured on the RTL of this tree,
+with the prefetcher, and `make pnr` ran as its layout and check steps after
+`make synth`.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -166,15 +167,15 @@ prefetcher was added, and have not been run again.
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,350), 99.9% of branches (835 of 836; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (86, 44) and `dbp_mq` (205, 77) hit; all 228 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 52 rows: the 30 of release 1.0, 10 drawn on the indirect target predictor and 12 drawn on the prefetch scan, the miss queue and the lines changed for them (7 control, 5 datapath). Of the 12 new rows 11 are killed and M052, equivalent at the ports, is waived | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, among them the ITP's allocation rule, each commit training with its own entry's meta, and the miss queue's one live entry per line, no demand entry freed without its refill and no stale beat passed on (depth 6); 25 planted faults, the six of the miss queue and the scan caught | `make formal`, `make formal-planted` |
-| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 72.3 ps of worst setup slack, with the prefetcher, on the path from the commit port into the history head; 243,915 cells including 130 register file macros, 42,990 of them registers, 64,701 µm² in all. The new ports have no input and output delays of their own in `syn/dbp.sdc` yet | `make synth` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 29.1 ps of worst setup slack, with the prefetcher and the input and output delays of its ports, on the path from the redirect port into the queue's release count; 243,919 cells including 130 register file macros, 42,990 of them registers, 64,692 µm² in all | `make synth` |
 | Prefetch figure | (reported, no target) | demand misses per 1,000 instructions 59.54 to 13.53 on `large_phases` and 62.22 to 14.63 on `large_walk`, fetch stall cycles per 1,000 instructions 2,160.7 to 334.8 and 2,247.9 to 360.8, `CTRL.PF_EN` 0 against 1, over 120,000 instructions each (IPC 0.40 to 1.24 and 0.38 to 1.19). Cache model 32 KiB, 8 ways, 64-byte lines, tree pseudo-LRU; L2 latency 20 to 40 cycles with fills out of order; probe, refill and L2 ready 0.8, 0.85 and 0.8; no errors or invalidations | `make prefetch` |
-| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +133.9 ps (redirect index port into the queue's flush index), worst hold slack +39.0 ps, after extraction | `make pnr` |
-| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +333.6 ps, worst hold slack +10.6 ps | `make pnr` |
-| Routing | every net routed, no router DRC violation | 254,541 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
-| Layout size | (reported, no target) | 250,206 cells and 130 register file macros (fakeregfile_64x64), 64,807 µm² of cells and macros on a 375.6 × 375.6 µm die at 45% utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 130 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
-| Gate-level test | the synthesized netlist passes one top-level test against the reference model, with indirect blocks through the ITP | `top_regs.counters_model` on `itp_dispatch`, seed 706, for 3,000 cycles: passed, with 1,845 blocks, 929 commits, 48 redirects and 383 overrides checked against the model, every one of the 24 counters equal to the model's (394 ITP-provided blocks, 24 ITP allocations), and 0 output mismatches against the RTL run beside it | `make gate-test` |
-| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o` and `apb_pslverr_o` known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
+| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +39.1 ps (demand-miss valid port into the miss queue's write stage), worst hold slack +55.9 ps, after extraction | `make pnr` |
+| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +280.3 ps, worst hold slack +10.5 ps | `make pnr` |
+| Routing | every net routed, no router DRC violation | 291,263 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
+| Layout size | (reported, no target) | 286,197 cells and 130 register file macros (fakeregfile_64x64), 68,760 µm² of cells and macros on a 385.0 × 385.0 µm die at 45% utilization | `make pnr` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 142 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
+| Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_regs.counters_model` on `itp_dispatch`, seed 706, for 3,000 cycles with the cache and L2 models: passed with 0 output mismatches against the RTL run beside it, the prefetch ports included, over 85 probes, 39 prefetch requests to the L2, 5 demand misses and 84 refill beats. This run has no invalidation, and its new counters are compared with the bench's counts rather than with the prefetch model | `make gate-test` |
+| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
 for bit in every top-level test. `make accuracy-rtl` runs the RTL with its
@@ -215,12 +216,12 @@ the instruction-cache and L2 models, and the model's own tests.
 | A demand miss can wait three cycles for probe responses | Room for probes is cut in the cycle after a demand miss waited, so a probe can still be taken in the miss's first cycle and a third response can follow, one more than `ProbeLatency`. |
 | Mutant M052 is waived | The fault writes the wide-end bit as 1 when s1 writes an entry. s2 or a redirect rewrites the bit before the entry can enter the scan window, and the scan reads no entry outside the window, so no port sees the fault. |
 | A scan pointer clamped one cycle late is not seen | A fault that moves the prefetch pointer to the final pointer, instead of the window's end, when fetch has run ahead of the final pointer delays the scan by one cycle, and no check or test sees it. It was found while planting faults for the proofs and is not a mutant row. |
-| Release steps not yet run with the prefetcher | Layout, equivalence, the gate-level test and the reset check from unknown values have not been run with the prefetcher. The new ports have no input and output delays of their own in `syn/dbp.sdc`, and the gate-level wrapper `dv/gates/dbp_tb_netlist.sv` does not have them yet. |
+| Release 1.2 not yet declared | The layout, equivalence and reset checks pass with the prefetcher, but the gate-level test still runs `counters_model` on `itp_dispatch`, which has no invalidation and compares the new counters with the bench's counts, not with the prefetch model. The `ID` register reads release 1.1 until that run is done. |
 | Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
 | Gate-level test runs beside the RTL for 3,000 cycles | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the run is cut from 15,000 cycles. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
-| Synthesis estimate varies from build to build | The layout estimate of `make synth` leaves 72.3 ps with the prefetcher, against 2.45 ps in release 1.1 and 105.2 ps in release 1.0, because synthesis trades spare slack for area and the worst path moves between the commit port, the redirect port and the loop predictor's lookup. The loop training path that was closest in release 1.1 now has 76.5 ps and was not pipelined. |
+| Thin setup margin at the slow corner | The layout estimate of `make synth` leaves 29.1 ps with the prefetcher and the delays of its ports (72.3 ps before those delays were set, 2.45 ps in release 1.1), and the routed layout leaves 39.1 ps at the slow corner, on the path from the demand-miss valid port through the miss queue's line compares into its write stage. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
 | Power grid via warnings near the macros | The router logs 93 warnings that no via was inserted between M4 and M5 and about 96 removed vias around the macros. `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
