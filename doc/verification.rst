@@ -2380,7 +2380,10 @@ The release steps check the netlists as well as the RTL. ``make gate-test``
 runs ``top_regs.counters_model`` (program ``itp_dispatch``, seed 706) for
 3,000 cycles, so that indirect blocks run through the indirect target
 predictor, on the synthesized netlist with the ASAP7 cell models and no
-delays, in the team's simulator with unknown values. The netlist has none of
+delays, in the team's simulator with unknown values. The cache and L2 models
+run with it, so probes, prefetches, demand misses and refills pass through
+the netlist's prefetcher and miss queue, but the run has no invalidation
+and does not use the prefetch model. The netlist has none of
 the observation points on ``trace``, so the RTL runs beside it on the same
 inputs and supplies them. Every port that the bench checks against the
 model comes from the netlist, and ``dv/gates/dbp_tb_netlist.sv`` also
@@ -2389,9 +2392,13 @@ compares each netlist output with the RTL's at every falling edge.
 ``make gate-reset`` starts the netlist alone from unknown values
 (``dv/gates/dbp_gate_reset_tb.sv``). It checks in every cycle, during reset
 and for 764 cycles after it, that the fetch request valid, the flush valid,
-both readys, ``apb_pready_o`` and ``apb_pslverr_o`` are known, that the
-readys rise in the cycle after the initialization sweep, and that the first
-fetch request after a start redirect has the start PC.
+the redirect and commit readys, ``apb_pready_o`` and ``apb_pslverr_o`` are
+known, that those readys rise in the cycle after the initialization sweep,
+and that the first fetch request after a start redirect has the start PC.
+It checks the same of the probe, L2 request and refill valids and of the
+demand-miss, fill and invalidation readys, which rise with
+``apb_pready_o``, and it stalls fetch for 40 cycles after the start so that
+probes are taken and answered.
 
 ``make equiv`` proves the routed netlist of ``make pnr`` equal to the RTL,
 with the register file macros compared at their pins.
