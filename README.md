@@ -165,7 +165,7 @@ with the prefetcher, and `make pnr` ran as its layout and check steps after
 | Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,350), 99.9% of branches (835 of 836; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (86, 44) and `dbp_mq` (205, 77) hit; all 228 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
-| Mutants | 30 one-line faults, every one killed or at most two waived | 52 rows: the 30 of release 1.0, 10 drawn on the indirect target predictor and 12 drawn on the prefetch scan, the miss queue and the lines changed for them (7 control, 5 datapath). Of the 12 new rows 11 are killed and M052, equivalent at the ports, is waived | `make mutants` |
+| Mutants | 30 one-line faults, every one killed or at most two waived | 52 rows: the 30 of release 1.0, 10 drawn on the indirect target predictor and 12 drawn on the prefetch scan, the miss queue and the lines changed for them (7 control, 5 datapath). 51 killed, and M052, equivalent at the ports, waived with its reason | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, among them the ITP's allocation rule, each commit training with its own entry's meta, and the miss queue's one live entry per line, no demand entry freed without its refill and no stale beat passed on (depth 6); 25 planted faults, the six of the miss queue and the scan caught | `make formal`, `make formal-planted` |
 | Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 29.1 ps of worst setup slack, with the prefetcher and the input and output delays of its ports, on the path from the redirect port into the queue's release count; 243,919 cells including 130 register file macros, 42,990 of them registers, 64,692 µm² in all | `make synth` |
 | Prefetch figure | (reported, no target) | demand misses per 1,000 instructions 59.54 to 13.53 on `large_phases` and 62.22 to 14.63 on `large_walk`, fetch stall cycles per 1,000 instructions 2,160.7 to 334.8 and 2,247.9 to 360.8, `CTRL.PF_EN` 0 against 1, over 120,000 instructions each (IPC 0.40 to 1.24 and 0.38 to 1.19). Cache model 32 KiB, 8 ways, 64-byte lines, tree pseudo-LRU; L2 latency 20 to 40 cycles with fills out of order; probe, refill and L2 ready 0.8, 0.85 and 0.8; no errors or invalidations | `make prefetch` |
@@ -211,6 +211,7 @@ the instruction-cache and L2 models, and the model's own tests.
 
 | Item | Reason |
 |---|---|
+| CI takes about 53 minutes | `.ci/run` on a clean clone took 53 minutes (tests 11, coverage about 18, mutants about 22; the mutants alone took 26 minutes in a second run after one row was moved), while a full layout shared the machine for part of the first run. Every top-level test now runs the cache and L2 models, and the prefetcher added 104 tests and 12 mutant rows. Nothing was moved out of CI. |
 | Five top-level cases run with fetch not waiting for its misses | `counters_model-alloc_fail-708`, `useful_reset-useful_reset-905`, `slot_events-alloc_fail_two_slots-906`, `useful_reset-itp_useful_reset-1208` and `meetings-random51-1101` time one event against the blocks in flight, and the cold-start stalls of fetch moved those events out of their runs. In these cases fetch keeps its own random backpressure and does not wait for its misses, while the cache model still raises and checks every demand miss (`CASE_MEMORY` in `dv/tests/test_top.py`). Every other top-level case runs with fetch waiting. |
 | A demand miss for a line already in the queue waits while no entry is free | The demand port's ready is formed from registers, so it cannot compare the line in its own cycle, and it is low whenever the budget has no free entry. Such a miss is taken, and merges, once an entry frees. |
 | A demand miss can wait three cycles for probe responses | Room for probes is cut in the cycle after a demand miss waited, so a probe can still be taken in the miss's first cycle and a third response can follow, one more than `ProbeLatency`. |
