@@ -1025,7 +1025,7 @@ an error. Reserved bits read zero and ignore writes.
    * - 0x000
      - ``ID``
      - RO
-     - 0x44420101
+     - 0x44420102
      - Block identifier and release
    * - 0x004
      - ``CTRL``
@@ -1069,7 +1069,7 @@ Counters run from *n* = 0 to 33, so the last mapped address is 0x14C.
      - Meaning
    * - 7:0
      - ``MINOR``
-     - 0x01
+     - 0x02
      - Minor release number
    * - 15:8
      - ``MAJOR``

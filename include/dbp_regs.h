@@ -17,7 +17,7 @@
 #define DBP_CNT_HI(n)     (DBP_CNT_LO(n) + 0x004u)
 
 /* Reset values */
-#define DBP_ID_VALUE      0x44420101u
+#define DBP_ID_VALUE      0x44420102u
 #define DBP_CTRL_RESET    0x0000003Fu
 #define DBP_STATUS_RESET  0x00000001u
 

@@ -50,7 +50,7 @@ module dbp_regs
   // Block identifier and release
   localparam logic [15:0] IdPart = 16'h4442;
   localparam logic [7:0] IdMajor = 8'd1;
-  localparam logic [7:0] IdMinor = 8'd1;
+  localparam logic [7:0] IdMinor = 8'd2;
   localparam reg_data_t BlockId = {IdPart, IdMajor, IdMinor};
 
   // Counters

@@ -48,7 +48,7 @@ module dbp_regs_checker
   localparam reg_addr_t AddrStatus = 12'h00C;
   localparam reg_addr_t AddrErr = 12'h010;
   localparam reg_addr_t AddrCntFirst = 12'h040;
-  localparam reg_data_t BlockId = 32'h4442_0101;
+  localparam reg_data_t BlockId = 32'h4442_0102;
 
   localparam int unsigned CmdFlushBit = 0;
   localparam int unsigned CmdClearBit = 1;
