@@ -1044,6 +1044,12 @@ cycle limit. ``random_traffic`` and ``backpressure`` run their streams for
      - Lines whose beats arrive for the ID that still waits on the L2
        request channel, dropped as protocol errors, with ``ERR.FILL``
        holding the first ID
+   * - ``mixed_traffic``
+     - Random program 72
+     - Demand misses, prefetches and fills out of order, an invalidation
+       with a prefetch out at the L2 and one with prefetches waiting, then
+       random invalidations and the counters read under traffic, within
+       3,000 cycles in all (also the netlist run of ``make gate-test``)
 
 ``protocol_errors`` and ``protocol_unasked`` run with
 ``+dbp_l2_protocol_errors``, which turns off
@@ -2377,14 +2383,21 @@ Netlist checks
 --------------
 
 The release steps check the netlists as well as the RTL. ``make gate-test``
-runs ``top_regs.counters_model`` (program ``itp_dispatch``, seed 706) for
-3,000 cycles, so that indirect blocks run through the indirect target
-predictor, on the synthesized netlist with the ASAP7 cell models and no
-delays, in the team's simulator with unknown values. The cache and L2 models
-run with it, so probes, prefetches, demand misses and refills pass through
-the netlist's prefetcher and miss queue, but the run has no invalidation
-and does not use the prefetch model. The netlist has none of
-the observation points on ``trace``, so the RTL runs beside it on the same
+runs ``top_prefetch.mixed_traffic`` (random program 72, seed 1124) on the
+synthesized netlist with the ASAP7 cell models and no delays, in the team's
+simulator with unknown values. The run takes 1,321 cycles, drain and quiet
+check included, and fails if it needs more than its limit of 3,000. Fetch
+misses and prefetches pass through the netlist's prefetcher and miss queue
+with fills returning out of order. The first invalidation is taken while a
+prefetch is out at the L2, whose beats are then dropped as stale, and the
+second while prefetches wait for their L2 requests. Four more follow at
+random, six in all. The prefetch model checks the prefetch, L2 and refill
+ports in every cycle. Counters 24 to 33 are read back to back under
+traffic and again with the queue empty, and each read must equal the
+model's total. The run also fails when ``PF_PROBES``, ``PF_PRESENT``,
+``PF_ISSUED``, ``DEMAND_MISSES``, ``DEMAND_LATE`` or ``STALE_DROPS`` stays
+at zero in the model (``GATE_TEST_COUNTED``). The netlist has none of the
+observation points on ``trace``, so the RTL runs beside it on the same
 inputs and supplies them. Every port that the bench checks against the
 model comes from the netlist, and ``dv/gates/dbp_tb_netlist.sv`` also
 compares each netlist output with the RTL's at every falling edge.

@@ -33,6 +33,7 @@ CASES = [
     ("line_cross", "line_cross", 6000, 1121, []),
     ("no_translation", "random:70", 8000, 1122, []),
     ("protocol_unasked", "random:71", 6000, 1123, []),
+    ("mixed_traffic", "random:72", 3000, 1124, []),
 ]
 
 

@@ -1,5 +1,6 @@
 # Prefetch and miss-queue scoreboard and cases
 
+import os
 import random
 from collections import Counter, deque
 
@@ -1384,3 +1385,80 @@ async def murphi_miss_withdrawn(dut):
     await harness.run_until_cover(["mq_miss_withdrawn"], config["cycles"], WithdrawScript())
     await harness.run(300)
     await harness.close()
+
+
+# Short mixed run, also the netlist run of make gate-test
+
+def counted_names():
+    """Counters 24 to 33 named in TOP_COUNTED, which the run must reach."""
+    names = [name for name in os.environ.get("TOP_COUNTED", "").split(",") if name]
+    unknown = [name for name in names if name not in PF_COUNTERS]
+    if unknown:
+        raise CheckFailure(f"TOP_COUNTED names counters that are not 24 to 33: {', '.join(unknown)}")
+    return names
+
+
+def issued_prefetch(model):
+    """A prefetch line requested from the L2 and not yet filled."""
+    return any(
+        entry.state == State.ISSUED and entry.requested and not entry.demand and not entry.stale
+        for entry in model.entries
+    )
+
+
+@cocotb.test()
+async def mixed_traffic(dut):
+    """Demand misses, prefetches, fills out of order and an invalidation with a prefetch in flight, in a short run."""
+    harness, config = make_prefetch_bench(dut, small_cache())
+    counted = counted_names()
+    budget = config["cycles"]
+    cover = harness.scoreboard.cover
+    await harness.power_on()
+
+    # Run until fetch misses, prefetches issue and fills return out of order
+    await harness.run_until_cover(
+        ["pf_probe", "mq_demand_open", "mq_prefetch_open", "mq_fill_out_of_order"], budget - harness.cycle
+    )
+    model = harness.scoreboard.model
+    await harness.run_until(lambda: model.totals["PF_ISSUED"] > 0, budget - harness.cycle, "prefetch issued")
+
+    # Invalidate while a prefetch is out at the L2, then see its beats dropped
+    await harness.run_until_cover(["mq_inval_stales_issued"], budget - harness.cycle, InvalidateWhen(issued_prefetch))
+    await harness.run_until_cover(["mq_stale_beat_dropped"], budget - harness.cycle)
+
+    # Hold requests back and invalidate with prefetches waiting
+    knobs = harness.knobs
+    knobs.l2_ready_rate = 0.1
+    waiting = InvalidateWhen(lambda model: has_state(model, State.WAIT, demand=False))
+    await harness.run_until_cover(["mq_inval_frees_wait"], budget - harness.cycle, waiting)
+    knobs.l2_ready_rate = 0.8
+
+    # Add random invalidations, so fetch misses again behind them
+    knobs.inval_rate = 0.01
+    await harness.run(400)
+    knobs.inval_rate = 0.0
+
+    # Read the counters under traffic, then at rest, and drain
+    await harness.counter_timing(("PF_PROBES", "DEMAND_MISSES", "PF_ISSUED", "STALE_DROPS"), 120)
+    await harness.close(
+        required(
+            "pf_probe",
+            "mq_prefetch_open",
+            "mq_demand_open",
+            "mq_fill_out_of_order",
+            "mq_inval",
+            "mq_inval_stales_issued",
+            "mq_inval_frees_wait",
+            "mq_stale_beat_dropped",
+            "mq_counter_timing_checked",
+            "mq_counters_checked",
+        )
+    )
+    idle = [name for name in counted if not model.totals[name]]
+    if idle:
+        raise CheckFailure(f"counters that the run must reach stayed at zero in the model: {', '.join(idle)}")
+    dut._log.info(
+        "mixed_traffic took %d cycles (budget %d); invalidations %d", harness.cycle, budget, cover["mq_inval"]
+    )
+    if harness.cycle > budget:
+        raise CheckFailure(f"run took {harness.cycle} cycles, more than its budget of {budget}")
