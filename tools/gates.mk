@@ -16,8 +16,8 @@ GATE_TEST_PATH := $(abspath dv/tests/top):$(abspath dv):$(abspath dv/tests)
 
 # Module, test, program, cycles and seed of the netlist run, and the
 # counters that its stream must reach
-GATE_TEST_CASE ?= top_regs,counters_model,itp_dispatch,3000,706
-GATE_TEST_COUNTED ?= ITP_PROVIDED,ITP_ALLOCS
+GATE_TEST_CASE ?= top_prefetch,mixed_traffic,random:72,3000,1124
+GATE_TEST_COUNTED ?= PF_PROBES,PF_PRESENT,PF_ISSUED,DEMAND_MISSES,DEMAND_LATE,STALE_DROPS
 
 .PHONY: gate-test gate-reset
 
