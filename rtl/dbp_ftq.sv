@@ -65,6 +65,7 @@ module dbp_ftq
     // Prefetch scan
     output ftq_scan_ptrs_t  ftq_pf_ptrs_o,
     input  ftq_idx_t        pf_ftq_rd_idx_i,
+    input  logic            pf_ftq_scan_load_i,
     output ftq_scan_entry_t ftq_pf_rd_entry_o,
 
     // Entries freed by a redirect, for the miss queue
@@ -507,10 +508,12 @@ module dbp_ftq
   assign scan_idx = idx_t'(pf_ftq_rd_idx_i);
 
   always_ff @(posedge clk_i) begin
-    scan_entry_q.start_pc   <= start_pc_q[scan_idx];
-    scan_entry_q.end_offset <= block_end_q[scan_idx].end_offset;
-    scan_entry_q.taken      <= block_end_q[scan_idx].taken;
-    scan_entry_q.end_wide   <= block_end_q[scan_idx].end_wide;
+    if (pf_ftq_scan_load_i) begin
+      scan_entry_q.start_pc   <= start_pc_q[scan_idx];
+      scan_entry_q.end_offset <= block_end_q[scan_idx].end_offset;
+      scan_entry_q.taken      <= block_end_q[scan_idx].taken;
+      scan_entry_q.end_wide   <= block_end_q[scan_idx].end_wide;
+    end
   end
 
   assign ftq_pf_rd_entry_o = scan_entry_q;

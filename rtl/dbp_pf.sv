@@ -10,6 +10,7 @@ module dbp_pf
     // Queue pointers and the scan read port
     input  ftq_scan_ptrs_t  ftq_pf_ptrs_i,
     output ftq_idx_t        pf_ftq_rd_idx_o,
+    output logic            pf_ftq_scan_load_o,
     input  ftq_scan_entry_t ftq_pf_rd_entry_i,
 
     // Probe port
@@ -20,11 +21,11 @@ module dbp_pf
     input  probe_rsp_t ic_bpu_probe_rsp_i,
 
     // Miss queue
-    output pf_line_t       pf_mq_line_o,
-    output logic     [1:0] pf_mq_inflight_o,
-    output logic           pf_mq_due_o,
-    input  logic           mq_pf_room_i,
-    input  logic           mq_pf_inval_i,
+    output pf_line_t                        pf_mq_line_o,
+    output logic     [ProbeFlightWidth-1:0] pf_mq_inflight_o,
+    output logic                            pf_mq_due_o,
+    input  logic                            mq_pf_room_i,
+    input  logic                            mq_pf_inval_i,
 
     // Events and the testbench
     output pf_events_t pf_reg_events_o,
@@ -35,6 +36,7 @@ module dbp_pf
   localparam ftq_ptr_t MaxWindow = ftq_ptr_t'(FtqDepth);
 
   typedef logic [FilterIdxWidth-1:0] filter_idx_t;
+  typedef logic [ProbeFlightWidth-1:0] flight_count_t;
 
   // Scan window
   ftq_ptr_t fetch_ptr;
@@ -90,7 +92,7 @@ module dbp_pf
   logic flight_second_q;
   ftq_idx_t flight_first_idx_q;
   ftq_idx_t flight_second_idx_q;
-  logic [1:0] inflight_q;
+  flight_count_t inflight_q;
   logic rsp_valid;
 
   // Scan window
@@ -137,9 +139,10 @@ module dbp_pf
     end
   end
 
-  // The queue registers the entry named here, so the scan register sees it
-  // in its first cycle
+  // The queue registers the entry named here on a load, so the scan register
+  // sees it in its first cycle
   assign pf_ftq_rd_idx_o = ftq_idx_t'(scan_ptr_clamped);
+  assign pf_ftq_scan_load_o = load;
 
   // Scan register
 
@@ -169,7 +172,14 @@ module dbp_pf
     if (entry_fresh_q) begin
       first_line_q  <= read_line;
       second_line_q <= read_line + vline_t'(1);
-      next_line_q   <= read_next_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_line_q <= 1'b0;
+    end else if (entry_fresh_q) begin
+      next_line_q <= read_next_line;
     end
   end
 
@@ -270,7 +280,7 @@ module dbp_pf
     end else begin
       flight_first_q  <= probe_fire;
       flight_second_q <= flight_first_q;
-      inflight_q      <= 2'(probe_fire) + 2'(flight_first_q);
+      inflight_q      <= flight_count_t'(probe_fire) + flight_count_t'(flight_first_q);
     end
   end
 

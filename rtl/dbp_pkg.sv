@@ -508,6 +508,7 @@ package dbp_pkg;
   localparam int unsigned VlineWidth = PcWidth - LineOffsetWidth;
   localparam int unsigned PlineWidth = 50;
   localparam int unsigned ProbeLatency = 2;
+  localparam int unsigned ProbeFlightWidth = $clog2(ProbeLatency + 1);
   localparam int unsigned PfFilterDepth = 8;
   localparam int unsigned MqEntries = 16;
   localparam int unsigned MqIdWidth = 4;

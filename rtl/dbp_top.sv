@@ -103,11 +103,12 @@ module dbp_top
   logic ftq_commit_taken;
   ftq_scan_ptrs_t ftq_pf_ptrs;
   ftq_idx_t pf_ftq_rd_idx;
+  logic pf_ftq_scan_load;
   ftq_scan_entry_t ftq_pf_rd_entry;
   ftq_release_t ftq_mq_release;
 
   pf_line_t pf_mq_line;
-  logic [1:0] pf_mq_inflight;
+  logic [ProbeFlightWidth-1:0] pf_mq_inflight;
   logic pf_mq_due;
   logic mq_pf_room;
   logic mq_pf_inval;
@@ -422,6 +423,7 @@ module dbp_top
       .ftq_commit_taken_o      (ftq_commit_taken),
       .ftq_pf_ptrs_o           (ftq_pf_ptrs),
       .pf_ftq_rd_idx_i         (pf_ftq_rd_idx),
+      .pf_ftq_scan_load_i      (pf_ftq_scan_load),
       .ftq_pf_rd_entry_o       (ftq_pf_rd_entry),
       .ftq_mq_release_o        (ftq_mq_release)
   );
@@ -433,6 +435,7 @@ module dbp_top
       .reg_pf_en_i             (reg_pf_en),
       .ftq_pf_ptrs_i           (ftq_pf_ptrs),
       .pf_ftq_rd_idx_o         (pf_ftq_rd_idx),
+      .pf_ftq_scan_load_o      (pf_ftq_scan_load),
       .ftq_pf_rd_entry_i       (ftq_pf_rd_entry),
       .bpu_ic_probe_valid_o    (bpu_ic_probe_valid_o),
       .ic_bpu_probe_ready_i    (ic_bpu_probe_ready_i),

@@ -38,9 +38,10 @@ set cache_outputs [get_ports {bpu_ic_probe_valid_o bpu_ic_probe_o* bpu_ic_miss_r
   bpu_l2_fill_ready_o bpu_ic_refill_valid_o bpu_ic_refill_o* bpu_ic_inval_ready_o}]
 
 # The demand miss line and a missing probe response go through the 16 line
-# compares of the miss queue in their own cycle, and the probe ready steps the
-# scan pointer, which selects the FTQ entry read in the same cycle. They keep
-# the budget of the fetch-side inputs.
+# compares of the miss queue in their own cycle, and the probe ready decides
+# the scan's load, which enables the scan pointer and the FTQ read register.
+# The read index is the clamped pointer and does not depend on the ready.
+# These inputs keep the budget of the fetch-side inputs.
 set_input_delay -max [expr {0.30 * $clock_period}] -clock $port_clock $probe_inputs
 set_input_delay -max [expr {0.30 * $clock_period}] -clock $port_clock $miss_inputs
 

@@ -44,6 +44,7 @@ module dbp_ftq_checker
     // Prefetch scan and release
     input ftq_scan_ptrs_t  ftq_pf_ptrs_o,
     input ftq_idx_t        pf_ftq_rd_idx_i,
+    input logic            pf_ftq_scan_load_i,
     input ftq_scan_entry_t ftq_pf_rd_entry_o,
     input ftq_release_t    ftq_mq_release_o,
 
@@ -554,11 +555,13 @@ module dbp_ftq_checker
   // Scan read port
 
   a_scan_entry: assert property (
-    scan_in_window
+    scan_in_window && pf_ftq_scan_load_i
     |=> ftq_pf_rd_entry_o.start_pc[OffsetWidth-1:0] == $past(scan_expect.start_pc[OffsetWidth-1:0])
         && ftq_pf_rd_entry_o.end_offset == $past(scan_expect.end_offset)
         && ftq_pf_rd_entry_o.taken == $past(scan_expect.taken)
         && ftq_pf_rd_entry_o.end_wide == $past(scan_expect.end_wide));
+
+  a_scan_hold: assert property (!pf_ftq_scan_load_i |=> $stable(ftq_pf_rd_entry_o));
 
   // Release of the entries a redirect frees
 
@@ -654,6 +657,7 @@ bind dbp_ftq dbp_ftq_checker u_ftq_checker (
     .ftq_commit_taken_o      (ftq_commit_taken_o),
     .ftq_pf_ptrs_o           (ftq_pf_ptrs_o),
     .pf_ftq_rd_idx_i         (pf_ftq_rd_idx_i),
+    .pf_ftq_scan_load_i      (pf_ftq_scan_load_i),
     .ftq_pf_rd_entry_o       (ftq_pf_rd_entry_o),
     .ftq_mq_release_o        (ftq_mq_release_o),
     .started_q               (started_q),

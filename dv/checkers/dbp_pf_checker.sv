@@ -8,21 +8,22 @@ module dbp_pf_checker
     input logic reg_pf_en_i,
 
     // Ports of the scan
-    input ftq_scan_ptrs_t        ftq_pf_ptrs_i,
-    input ftq_idx_t              pf_ftq_rd_idx_o,
-    input ftq_scan_entry_t       ftq_pf_rd_entry_i,
-    input logic                  bpu_ic_probe_valid_o,
-    input logic                  ic_bpu_probe_ready_i,
-    input vline_t                bpu_ic_probe_o,
-    input logic                  ic_bpu_probe_rsp_valid_i,
-    input probe_rsp_t            ic_bpu_probe_rsp_i,
-    input pf_line_t              pf_mq_line_o,
-    input logic            [1:0] pf_mq_inflight_o,
-    input logic                  pf_mq_due_o,
-    input logic                  mq_pf_room_i,
-    input logic                  mq_pf_inval_i,
-    input pf_events_t            pf_reg_events_o,
-    input ftq_idx_t              pf_trace_probe_idx_o,
+    input ftq_scan_ptrs_t                         ftq_pf_ptrs_i,
+    input ftq_idx_t                               pf_ftq_rd_idx_o,
+    input logic                                   pf_ftq_scan_load_o,
+    input ftq_scan_entry_t                        ftq_pf_rd_entry_i,
+    input logic                                   bpu_ic_probe_valid_o,
+    input logic                                   ic_bpu_probe_ready_i,
+    input vline_t                                 bpu_ic_probe_o,
+    input logic                                   ic_bpu_probe_rsp_valid_i,
+    input probe_rsp_t                             ic_bpu_probe_rsp_i,
+    input pf_line_t                               pf_mq_line_o,
+    input logic            [ProbeFlightWidth-1:0] pf_mq_inflight_o,
+    input logic                                   pf_mq_due_o,
+    input logic                                   mq_pf_room_i,
+    input logic                                   mq_pf_inval_i,
+    input pf_events_t                             pf_reg_events_o,
+    input ftq_idx_t                               pf_trace_probe_idx_o,
 
     // Prefetch pointer after its clamps
     input ftq_ptr_t scan_ptr_clamped
@@ -32,6 +33,7 @@ module dbp_pf_checker
   localparam int unsigned RecentWidth = $clog2(PfFilterDepth);
 
   typedef logic [RecentWidth-1:0] recent_idx_t;
+  typedef logic [ProbeFlightWidth-1:0] flight_count_t;
 
   // Lines of one entry as the read port returned them
   typedef struct packed {
@@ -43,7 +45,13 @@ module dbp_pf_checker
   ftq_ptr_t live_len;
   ftq_idx_t probe_age;
   ftq_ptr_t ptr_dist;
+  ftq_ptr_t window_end;
   logic probe_fire;
+
+  logic step_load_q;
+  ftq_ptr_t step_ptr_q;
+  ftq_ptr_t step_dist;
+  ftq_ptr_t step_expect;
 
   logic read_valid_q;
   ftq_idx_t read_idx_q;
@@ -75,16 +83,17 @@ module dbp_pf_checker
   // Live entries that fetch has not requested, none while fetch runs ahead
   assign window_len = ftq_pf_ptrs_i.final_ptr - ftq_pf_ptrs_i.fetch_ptr;
   assign live_len   = (window_len > MaxWindow) ? '0 : window_len;
+  assign window_end = (window_len > MaxWindow) ? ftq_pf_ptrs_i.fetch_ptr : ftq_pf_ptrs_i.final_ptr;
   assign probe_age  = pf_trace_probe_idx_o - ftq_idx_t'(ftq_pf_ptrs_i.fetch_ptr);
   assign ptr_dist   = scan_ptr_clamped - ftq_pf_ptrs_i.fetch_ptr;
   assign probe_fire = bpu_ic_probe_valid_o & ic_bpu_probe_ready_i;
 
-  // Record the lines of every entry that the read port returns
+  // Record the lines of every entry that the scan loads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= 1'b1;
+      read_valid_q <= pf_ftq_scan_load_o;
     end
   end
 
@@ -114,6 +123,31 @@ module dbp_pf_checker
 
   assign line_is_first = bpu_ic_probe_o == probe_lines.line;
   assign line_is_second = probe_lines.two_lines && bpu_ic_probe_o == probe_lines.line + vline_t'(1);
+
+  // Step the pointer by the load of the previous cycle, then clamp it to the
+  // fetch pointer or the window's end as the scan must. A redirect or an
+  // override shows here only as a clamp, because it moves the fetch or the
+  // final pointer. With PF_EN clear there is no load, so only the clamps act.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_load_q <= 1'b0;
+      step_ptr_q  <= '0;
+    end else begin
+      step_load_q <= pf_ftq_scan_load_o;
+      step_ptr_q  <= scan_ptr_clamped + ftq_ptr_t'(pf_ftq_scan_load_o);
+    end
+  end
+
+  assign step_dist = step_ptr_q - ftq_pf_ptrs_i.fetch_ptr;
+
+  always_comb begin
+    step_expect = step_ptr_q;
+    if (step_dist > MaxWindow) begin
+      step_expect = ftq_pf_ptrs_i.fetch_ptr;
+    end else if (step_dist > live_len) begin
+      step_expect = window_end;
+    end
+  end
 
   // Lines of the last accepted probes, forgotten at an invalidation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,10 +223,20 @@ module dbp_pf_checker
 
   a_ptr_window: assert property (ptr_dist <= live_len);
 
+  a_load_window: assert property (pf_ftq_scan_load_o |-> reg_pf_en_i && ptr_dist < live_len);
+
+  a_ptr_step: assert property (step_load_q |-> scan_ptr_clamped == step_expect)
+    else $error("prefetch pointer %0d after a load, expected %0d", scan_ptr_clamped, step_expect);
+
+  a_ptr_hold: assert property (!step_load_q |-> scan_ptr_clamped == step_expect)
+    else $error("prefetch pointer %0d without a load, expected %0d", scan_ptr_clamped,
+                step_expect);
+
   // Probes in flight and their responses
 
   a_inflight: assert property (
-    pf_mq_inflight_o == 2'(accepted_1_q) + 2'(accepted_2_q) && pf_mq_due_o == accepted_2_q);
+    pf_mq_inflight_o == flight_count_t'(accepted_1_q) + flight_count_t'(accepted_2_q)
+    && pf_mq_due_o == accepted_2_q);
 
   a_rsp_latency: assert property (ic_bpu_probe_rsp_valid_i == accepted_2_q)
     else $error("probe response not exactly %0d cycles after its probe", ProbeLatency);
@@ -225,6 +269,8 @@ module dbp_pf_checker
 
   c_back_to_back: cover property (probe_fire ##1 probe_fire ##1 probe_fire);
 
+  c_load_clamped: cover property (step_load_q && step_expect != step_ptr_q);
+
   c_missing: cover property (pf_mq_line_o.valid);
 
   c_no_xlate: cover property (pf_reg_events_o.no_xlate);
@@ -241,6 +287,7 @@ bind dbp_pf dbp_pf_checker u_pf_checker (
     .reg_pf_en_i             (reg_pf_en_i),
     .ftq_pf_ptrs_i           (ftq_pf_ptrs_i),
     .pf_ftq_rd_idx_o         (pf_ftq_rd_idx_o),
+    .pf_ftq_scan_load_o      (pf_ftq_scan_load_o),
     .ftq_pf_rd_entry_i       (ftq_pf_rd_entry_i),
     .bpu_ic_probe_valid_o    (bpu_ic_probe_valid_o),
     .ic_bpu_probe_ready_i    (ic_bpu_probe_ready_i),

@@ -80,6 +80,8 @@ class FtqBench:
         self.log = dut._log
         self.rng = random.Random(seed)
         self.noise = random.Random(seed ^ 0x5EED)
+        # Own stream for the scan's loads, so the other stimulus stays as it was
+        self.scan_noise = random.Random(seed ^ 0x5CA7)
         self.layout = MetaLayout.from_port_widths(
             len(dut.ftq_upd_u1_o), len(dut.pred_ftq_s3_i)
         )
@@ -164,6 +166,7 @@ class FtqBench:
         dut.pred_ftq_s2_i.value = 0
         dut.pred_ftq_s3_i.value = 0
         dut.pf_ftq_rd_idx_i.value = 0
+        dut.pf_ftq_scan_load_i.value = 0
 
     # Stimulus of one cycle
     def compose(self):
@@ -242,8 +245,10 @@ class FtqBench:
             if inp.s3
             else invalid_word(noise, self.layout.pred_s3)
         )
-        # Walk the scan read port over every entry for the checker to compare
+        # Walk the scan read port over every entry for the checker to compare,
+        # and skip some loads so that the checker sees the register hold
         dut.pf_ftq_rd_idx_i.value = (self.cycle * 37) % DEPTH
+        dut.pf_ftq_scan_load_i.value = int(self.scan_noise.random() < 0.75)
 
     # Checks
     def fail(self, message, inp=None, out=None):

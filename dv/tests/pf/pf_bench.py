@@ -138,6 +138,8 @@ class PfBench:
             idx = int(dut.pf_trace_probe_idx_o.value)
             self.expect(line == exp.probe_line, f"probe line {line:#x}, expected {exp.probe_line:#x}")
             self.expect(idx == exp.probe_idx, f"probe of entry {idx}, expected {exp.probe_idx}")
+        load = int(dut.pf_ftq_scan_load_o.value)
+        self.expect(load == int(exp.load), f"scan load {load}, expected {int(exp.load)}")
         if exp.load:
             read_idx = int(dut.pf_ftq_rd_idx_o.value)
             self.expect(read_idx == exp.read_idx, f"read of entry {read_idx}, expected {exp.read_idx}")
@@ -176,8 +178,9 @@ class PfBench:
         answer = self.outcome_of(exp.probe_line) if fire else None
         self.pending = [answer] + self.pending[:-1] if inp.rst_n else [None] * len(self.pending)
 
-        # The queue registers the entry named this cycle
-        self.read_word = self.queue.entry(int(dut.pf_ftq_rd_idx_o.value)).pack()
+        # The queue registers the entry named this cycle when the scan loads
+        if int(dut.pf_ftq_scan_load_o.value):
+            self.read_word = self.queue.entry(int(dut.pf_ftq_rd_idx_o.value)).pack()
         self.last = (inp, exp)
         self.cycle += 1
         if self.cycle % PROGRESS_CYCLES == 0:
