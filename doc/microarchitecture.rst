@@ -327,8 +327,10 @@ the fetch pointer and sends the clamped value as the read index
 
 The read port is one more 64-to-1 mux on the FTQ's fetch-field flops. It
 selects the start PC, end offset, taken bit and ``end_wide`` bit (44 bits) of
-the indexed entry into a register, so ``ftq_pf_rd_entry_i`` holds the entry
-named by the index of the previous cycle. The mux taps the flops' outputs
+the indexed entry into a register, which loads only when the scan loads an
+entry (``pf_ftq_scan_load_o``). ``ftq_pf_rd_entry_i`` therefore holds the
+entry that the scan loaded last, and the scan reads it only in the cycle
+after that load. The mux taps the flops' outputs
 and adds only load to them. ``end_wide`` is a new fetch-field bit. s2 writes
 it with the final block (taken, and the taken slot's BTB ``rvc`` bit clear),
 a redirect writes it from its own ``taken`` and ``rvc``, and s1 writes 0. It
@@ -374,19 +376,37 @@ Entries and issue
 
 Each entry holds a 3-bit state (``FREE``, ``WAIT``, ``ISSUED``, ``FILL1``,
 ``FILLED``, ``RETIRING``), the 50-bit line, the 6-bit FTQ index, the demand,
-prefetch, stale and error flags, a 2-bit retiring count and a row of the age
-matrix. An entry's row has bit *j* set when entry *j* was opened earlier. The
-write stage sets the new entry's row from the state flops (every live entry is
-older) and clears the new entry's column in every other row, so the rows need
-no update on merges or on a reissue, and a reissued entry keeps its age.
+prefetch, stale and error flags, a 1-bit retiring count and a row of the age
+matrix. Row *i* has bit *j* set when entry *j* was opened after entry *i*.
+When the write stage opens an entry, it clears that entry's row and sets the
+entry's column in every other row, without reading the state flops. For any
+two entries opened since reset exactly one of the two bits between them is
+set. The rows need no update on merges, frees or a reissue, and a reissued
+entry keeps its age.
+
+An entry's flops load only in a cycle in which the write stage opens it or
+merges into it, a beat is accepted for it, an invalidation marks it stale, its
+last beat leaves the skid buffer, or it is ``RETIRING``. A ``WAIT`` entry also
+loads whenever a redirect or an invalidation would free it or the request
+register is free, so that the enable does not wait for the demand match or
+the age select.
 
 The request register loads when it is empty or its request is taken. The
 eligible set is every ``WAIT`` entry not freed in the cycle, narrowed to those
 with the demand flag when there are any. The oldest eligible entry is the one
-whose row has no eligible bit set, an AND over 15 terms per entry. Its line
-and number pass through a one-hot 16-to-1 mux into the register. The only
-input in the select is the invalidation taken in the cycle, which removes the
-prefetch entries from the eligible set at one gate.
+whose column has no eligible bit set, an AND over 15 terms per entry. Its line
+and number pass through a one-hot 16-to-1 mux into the register.
+
+Two inputs of the cycle reach the select through the frees. An invalidation
+taken in the cycle removes the prefetch entries from the eligible set at one
+gate. A demand miss taken in the cycle keeps the entry that its line matches,
+so the miss valid and the compare stage's match reach the eligible set too.
+The compare stage selects its line with the due flag of the probe pipeline,
+which is a flop, so the miss valid enters only at the final AND with the
+match. The free count of the next cycle is formed as if every release and
+invalidation went ahead, together with that count less one, and the match is
+used only to choose between the two. At most one entry can be kept this way,
+because no two ``WAIT`` entries hold one line.
 
 The redirect release (``ftq_release_t``) is registered in the FTQ and arrives
 a cycle after the redirect, so each entry's range check, a 6-bit subtraction
@@ -454,15 +474,20 @@ feeds the PC register, the history or a memory address. Its longest paths
 are these:
 
 * The read port, a 64-to-1 mux of 44 bits behind the 7-bit clamp, ends in a
-  register. It is about six mux levels after two short subtractions.
+  register. It is about six mux levels after two short subtractions. The
+  read index comes from the pointer flops and does not depend on the probe
+  ready. The ready reaches the register's enable instead, through the held
+  entry's done logic and the scan's load, which also enables the pointer.
 * The compare stage runs from an input port through 50-bit equality (about
   six gate levels), the drop and merge masks and a 17-way select into the
   write-stage register. The lowest-free search runs beside it from flops.
   The entries themselves are written a cycle later from that register, which
   is why the compares have their own cycle.
-* The probe valid runs from flops through the incrementer, the line select,
-  eight 33-bit compares and the room term to the port, and the demand ready
-  from the population count to the port. Both leave most of the cycle for
-  the output delay.
+* The probe valid runs from flops through the line select, eight 33-bit
+  compares and the room term to the port, and the demand ready from the
+  population count to the port. Both leave most of the cycle for the output
+  delay. The incrementer is off the probe path, because line B is computed
+  into a register (``second_line_q``) in the entry's first cycle, while line
+  A is taken from the read register.
 * The issue select runs from flops through the age-matrix AND terms and a
   16-to-1 mux of 54 bits into the request register.

@@ -15,11 +15,11 @@ module dbp_mq
     output logic   bpu_ic_miss_ready_o,
     input  pline_t ic_bpu_miss_i,
 
-    input  pf_line_t       pf_mq_line_i,
-    input  logic     [1:0] pf_mq_inflight_i,
-    input  logic           pf_mq_due_i,
-    output logic           mq_pf_room_o,
-    output logic           mq_pf_inval_o,
+    input  pf_line_t                        pf_mq_line_i,
+    input  logic     [ProbeFlightWidth-1:0] pf_mq_inflight_i,
+    input  logic                            pf_mq_due_i,
+    output logic                            mq_pf_room_o,
+    output logic                            mq_pf_inval_o,
 
     input ftq_release_t ftq_mq_release_i,
 
@@ -98,6 +98,7 @@ module dbp_mq
 
   localparam retire_t RetireLast = retire_t'(MqRetireCycles - 1);
   localparam spare_t RoomSpare = spare_t'(1 + MqDemandReserve);
+  localparam skid_ptr_t SkidLast = skid_ptr_t'(SkidDepth - 1);
 
   function automatic mask_t onehot(id_t id);
     mask_t mask;
@@ -133,7 +134,7 @@ module dbp_mq
   logic inval_seen_q;
   logic demand_wait_q;
 
-  // Entries by state
+  // Decode the entry states
   mask_t free_mask;
   mask_t wait_mask;
   mask_t issued_mask;
@@ -158,7 +159,7 @@ module dbp_mq
     end
   end
 
-  // Budget of free entries
+  // Count the entries to spare
   spare_t spare;
   logic   miss_ready;
 
@@ -167,7 +168,7 @@ module dbp_mq
   assign bpu_ic_miss_ready_o = miss_ready;
   assign mq_pf_room_o = spare >= RoomSpare && !demand_wait_q;
 
-  // Compare stage
+  // Compare the new line with the queue
   logic   miss_fire;
   logic   valid_c;
   line_t  line_c;
@@ -179,13 +180,16 @@ module dbp_mq
   logic   merge_c;
   logic   open_c;
   mask_t  free_pick_c;
-  logic   free_found_c;
-  mask_t  kept_c;
+  mask_t  demand_keep_c;
+  mask_t  merge_keep;
   write_t write_d;
 
   assign miss_fire = ic_bpu_miss_valid_i && miss_ready;
   assign valid_c = miss_fire || pf_mq_line_i.valid;
-  assign line_c = miss_fire ? line_t'(ic_bpu_miss_i) : line_t'(pf_mq_line_i.pline);
+
+  // Select the line with the due flop rather than the demand handshake, to keep
+  // the miss valid off the compares. The demand ready is low while a response is due.
+  assign line_c = pf_mq_due_i ? line_t'(pf_mq_line_i.pline) : line_t'(ic_bpu_miss_i);
 
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -209,10 +213,9 @@ module dbp_mq
     free_pick_c = candidates & (~candidates + mask_t'(1));
   end
 
-  assign free_found_c = free_pick_c != '0;
-
-  // Entries that a demand line in C or W is about to keep
-  assign kept_c = (miss_fire ? match_c : '0) | (write_w_q.merge ? onehot(write_w_q.entry) : '0);
+  // Keep the entries that a demand line in C or W names
+  assign demand_keep_c = miss_fire ? match_c : '0;
+  assign merge_keep = write_w_q.merge ? onehot(write_w_q.entry) : '0;
 
   always_comb begin
     write_d        = '0;
@@ -220,7 +223,7 @@ module dbp_mq
     write_d.merge  = merge_c;
     write_d.pline  = line_c;
     write_d.demand = miss_fire;
-    write_d.idx    = miss_fire ? '0 : pf_mq_line_i.idx;
+    write_d.idx    = pf_mq_due_i ? pf_mq_line_i.idx : '0;
     if (open_c) begin
       write_d.entry = encode(free_pick_c);
     end else if (write_w_q.open && write_match_c) begin
@@ -245,9 +248,11 @@ module dbp_mq
     end
   end
 
-  // Redirect and invalidation
+  // Free entries on a redirect or an invalidation
   logic  inval_fire;
   logic  inval_ready;
+  mask_t release_hit;
+  mask_t inval_hit;
   mask_t redirect_free;
   mask_t inval_free;
   mask_t stale_set;
@@ -258,16 +263,18 @@ module dbp_mq
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       ftq_idx_t offset;
       offset = entry_q[entry].idx - ftq_mq_release_i.first;
-      redirect_free[entry] = ftq_mq_release_i.valid && wait_mask[entry] && entry_q[entry].prefetch
-                          && !demand_mask[entry] && ftq_ptr_t'(offset) < ftq_mq_release_i.count
-                          && !kept_c[entry];
+      release_hit[entry] = ftq_mq_release_i.valid && wait_mask[entry] && entry_q[entry].prefetch
+                        && !demand_mask[entry] && ftq_ptr_t'(offset) < ftq_mq_release_i.count
+                        && !merge_keep[entry];
     end
   end
 
-  assign inval_free = inval_fire ? wait_mask & ~demand_mask & ~kept_c : '0;
-  assign stale_set  = inval_fire ? issued_mask | fill1_mask | filled_mask : '0;
+  assign inval_hit = inval_fire ? wait_mask & ~demand_mask & ~merge_keep : '0;
+  assign redirect_free = release_hit & ~demand_keep_c;
+  assign inval_free = inval_hit & ~demand_keep_c;
+  assign stale_set = inval_fire ? issued_mask | fill1_mask | filled_mask : '0;
 
-  // Issue, demand entries first, then the oldest
+  // Issue demand entries first, then the oldest
   logic  req_free;
   mask_t eligible;
   mask_t pool;
@@ -311,7 +318,7 @@ module dbp_mq
   assign bpu_l2_req_valid_o = req_valid_q;
   assign bpu_l2_req_o = req_q;
 
-  // Fill from the L2
+  // Accept fill beats from the L2
   logic fill_ready;
   logic fill_fire;
   logic fill_known;
@@ -324,7 +331,14 @@ module dbp_mq
   assign fill_ready = rst_ni && skid_count_q < skid_count_t'(SkidDepth);
   assign bpu_l2_fill_ready_o = fill_ready;
   assign fill_fire = l2_bpu_fill_valid_i && fill_ready;
-  assign fill_known = 32'(l2_bpu_fill_i.id) < Entries;
+
+  // Refuse IDs past the last entry, which only a queue smaller than the ID space can see
+  if (Entries < (1 << MqIdWidth)) begin : g_id_check
+    assign fill_known = l2_bpu_fill_i.id < mq_id_t'(Entries);
+  end else begin : g_id_full
+    assign fill_known = 1'b1;
+  end
+
   assign fill_entry = id_t'(l2_bpu_fill_i.id);
   assign fill_state = entry_q[fill_entry].state;
   // The L2 cannot answer the request it has not taken yet
@@ -335,7 +349,7 @@ module dbp_mq
                        || (fill_state == StateFill1 && l2_bpu_fill_i.last));
   assign fill_bad = fill_fire && !fill_legal;
 
-  // Skid buffer output
+  // Present the head of the skid buffer
   beat_t skid_head;
   logic  skid_head_valid;
   id_t   skid_head_id;
@@ -378,7 +392,7 @@ module dbp_mq
   assign bpu_ic_inval_ready_o = inval_ready;
   assign mq_pf_inval_o = inval_fire;
 
-  // Skid buffer
+  // Push and pop the skid buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_rd_q    <= '0;
@@ -395,10 +409,10 @@ module dbp_mq
             last: l2_bpu_fill_i.last,
             error: l2_bpu_fill_i.error
         };
-        skid_wr_q <= skid_ptr_t'((32'(skid_wr_q) + 1) % SkidDepth);
+        skid_wr_q <= skid_wr_q == SkidLast ? '0 : skid_wr_q + skid_ptr_t'(1);
       end
       if (skid_pop) begin
-        skid_rd_q <= skid_ptr_t'((32'(skid_rd_q) + 1) % SkidDepth);
+        skid_rd_q <= skid_rd_q == SkidLast ? '0 : skid_rd_q + skid_ptr_t'(1);
       end
       if (fill_legal != skid_pop) begin
         skid_count_q <= fill_legal ? skid_count_q + skid_count_t'(1) : skid_count_q - skid_count_t'(1);
@@ -412,18 +426,27 @@ module dbp_mq
     end
   end
 
-  // Entry next state
+  // Find the entries that each stage acts on
+  mask_t open_hit;
+  mask_t fill_hit;
+  mask_t leave_hit;
+  mask_t issue_hit;
+
+  assign open_hit  = write_w_q.open ? onehot(write_w_q.entry) : '0;
+  assign fill_hit  = fill_legal ? onehot(fill_entry) : '0;
+  assign leave_hit = last_leave ? onehot(skid_head_id) : '0;
+  assign issue_hit = issue_load ? onehot(issue_entry) : '0;
+
+  // Step the entry states
+  mask_t entry_load;
+
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      logic opened;
-      logic filled_here;
-      logic leaves_here;
-      opened = write_w_q.open && write_w_q.entry == id_t'(entry);
-      filled_here = fill_legal && fill_entry == id_t'(entry);
-      leaves_here = last_leave && skid_head_id == id_t'(entry);
       entry_d[entry] = entry_q[entry];
+      entry_load[entry] = open_hit[entry] || merge_keep[entry] || stale_set[entry]
+                       || fill_hit[entry];
 
-      if (opened) begin
+      if (open_hit[entry]) begin
         entry_d[entry] = '{
             state: StateWait,
             line: write_w_q.pline,
@@ -438,42 +461,48 @@ module dbp_mq
         if (stale_set[entry]) begin
           entry_d[entry].stale = 1'b1;
         end
-        if (filled_here) begin
+        if (fill_hit[entry]) begin
           entry_d[entry].error = entry_q[entry].error || l2_bpu_fill_i.error;
         end
 
         case (entry_q[entry].state)
           StateWait: begin
+            // Enable on the raw frees and a free request register, to keep the
+            // demand match and the age select off the enable
+            entry_load[entry] = entry_load[entry] || release_hit[entry] || inval_hit[entry]
+                             || req_free;
             if (redirect_free[entry] || inval_free[entry]) begin
               entry_d[entry].state = StateFree;
-            end else if (issue_load && issue_entry == id_t'(entry)) begin
+            end else if (issue_hit[entry]) begin
               entry_d[entry].state = StateIssued;
             end
           end
           StateIssued: begin
-            if (filled_here) begin
+            if (fill_hit[entry]) begin
               entry_d[entry].state = StateFill1;
             end
           end
           StateFill1: begin
-            if (filled_here) begin
+            if (fill_hit[entry]) begin
               entry_d[entry].state = StateFilled;
             end
           end
           StateFilled: begin
-            if (leaves_here && refill_fire) begin
+            entry_load[entry] = entry_load[entry] || leave_hit[entry];
+            if (leave_hit[entry] && refill_fire) begin
               entry_d[entry].state  = entry_q[entry].error ? StateFree : StateRetiring;
               entry_d[entry].retire = RetireLast;
-            end else if (leaves_here && entry_q[entry].demand) begin
+            end else if (leave_hit[entry] && entry_q[entry].demand) begin
               // Send a stale demand line out again with fresh flags
               entry_d[entry].state = StateWait;
               entry_d[entry].stale = 1'b0;
               entry_d[entry].error = 1'b0;
-            end else if (leaves_here) begin
+            end else if (leave_hit[entry]) begin
               entry_d[entry].state = StateFree;
             end
           end
           StateRetiring: begin
+            entry_load[entry] = 1'b1;
             if (inval_fire || entry_q[entry].retire == '0) begin
               entry_d[entry].state = StateFree;
             end else begin
@@ -482,10 +511,11 @@ module dbp_mq
           end
           default: begin
             entry_d[entry].state = StateFree;
+            entry_load[entry] = 1'b1;
           end
         endcase
 
-        if (write_w_q.merge && write_w_q.entry == id_t'(entry)) begin
+        if (merge_keep[entry]) begin
           entry_d[entry].demand = 1'b1;
         end
       end
@@ -493,15 +523,44 @@ module dbp_mq
   end
 
   // Count the free entries of the next cycle
+  // Count as if every release and invalidation went ahead, and take one back
+  // when the demand line in C keeps its entry, to keep the miss valid off the
+  // adder. WAIT entries hold unique lines, so that line keeps at most one.
+  mask_t  free_next;
+  count_t free_count_all;
+  count_t free_count_less;
+  logic   free_kept;
   count_t free_count_d;
 
   always_comb begin
-    free_count_d = '0;
     for (int unsigned entry = 0; entry < Entries; entry++) begin
-      free_count_d = free_count_d + count_t'(entry_d[entry].state == StateFree);
+      case (entry_q[entry].state)
+        StateFree: free_next[entry] = 1'b1;
+        StateWait: free_next[entry] = release_hit[entry] || inval_hit[entry];
+        StateIssued, StateFill1: free_next[entry] = 1'b0;
+        StateFilled: begin
+          free_next[entry] = leave_hit[entry]
+                          && (refill_fire ? entry_q[entry].error : !entry_q[entry].demand);
+        end
+        StateRetiring: free_next[entry] = inval_fire || entry_q[entry].retire == '0;
+        default: free_next[entry] = 1'b1;
+      endcase
+      free_next[entry] = free_next[entry] && !open_hit[entry];
     end
   end
 
+  always_comb begin
+    free_count_all = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_count_all = free_count_all + count_t'(free_next[entry]);
+    end
+  end
+
+  assign free_count_less = free_count_all - count_t'(1);
+  assign free_kept = ((release_hit | inval_hit) & demand_keep_c) != '0;
+  assign free_count_d = free_kept ? free_count_less : free_count_all;
+
+  // Load an entry only when a stage acts on it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_count_q <= count_t'(Entries);
@@ -511,12 +570,14 @@ module dbp_mq
     end else begin
       free_count_q <= free_count_d;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
-        entry_q[entry] <= entry_d[entry];
+        if (entry_load[entry]) begin
+          entry_q[entry] <= entry_d[entry];
+        end
       end
     end
   end
 
-  // Age matrix: an opened entry is younger than every other
+  // Make an opened entry the youngest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
@@ -533,7 +594,7 @@ module dbp_mq
     end
   end
 
-  // Port state
+  // Track the refill port and waiting misses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mid_line_q    <= 1'b0;
@@ -548,7 +609,7 @@ module dbp_mq
     end
   end
 
-  // Events and the fill error, counted by the register unit a cycle later
+  // Report events and the fill error
   mq_events_t events_d;
   count_t flushed;
   mask_t late_mask;
@@ -577,12 +638,5 @@ module dbp_mq
   assign mq_reg_events_o = events_d;
   assign mq_reg_err_o.valid = fill_bad;
   assign mq_reg_err_o.id = l2_bpu_fill_i.id;
-
-  // Read only by the bound checker and the proofs
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_checked;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_checked = free_found_c;
 
 endmodule

@@ -10,27 +10,28 @@ module dbp_mq_checker
     input logic rst_ni,
 
     // Ports of the queue
-    input logic           ic_bpu_miss_valid_i,
-    input logic           bpu_ic_miss_ready_o,
-    input pline_t         ic_bpu_miss_i,
-    input logic     [1:0] pf_mq_inflight_i,
-    input logic           pf_mq_due_i,
-    input logic           mq_pf_room_o,
-    input logic           mq_pf_inval_o,
-    input logic           bpu_l2_req_valid_o,
-    input logic           l2_bpu_req_ready_i,
-    input l2_req_t        bpu_l2_req_o,
-    input logic           l2_bpu_fill_valid_i,
-    input logic           bpu_l2_fill_ready_o,
+    input logic                            ic_bpu_miss_valid_i,
+    input logic                            bpu_ic_miss_ready_o,
+    input pline_t                          ic_bpu_miss_i,
+    input logic                            pf_line_valid_i,
+    input logic     [ProbeFlightWidth-1:0] pf_mq_inflight_i,
+    input logic                            pf_mq_due_i,
+    input logic                            mq_pf_room_o,
+    input logic                            mq_pf_inval_o,
+    input logic                            bpu_l2_req_valid_o,
+    input logic                            l2_bpu_req_ready_i,
+    input l2_req_t                         bpu_l2_req_o,
+    input logic                            l2_bpu_fill_valid_i,
+    input logic                            bpu_l2_fill_ready_o,
     // The data of a beat is not part of any queue rule
     /* verilator lint_off UNUSEDSIGNAL */
-    input l2_fill_t       l2_bpu_fill_i,
+    input l2_fill_t                        l2_bpu_fill_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           bpu_ic_refill_valid_o,
-    input logic           ic_bpu_refill_ready_i,
-    input refill_t        bpu_ic_refill_o,
-    input logic           ic_bpu_inval_valid_i,
-    input logic           bpu_ic_inval_ready_o,
+    input logic                            bpu_ic_refill_valid_o,
+    input logic                            ic_bpu_refill_ready_i,
+    input refill_t                         bpu_ic_refill_o,
+    input logic                            ic_bpu_inval_valid_i,
+    input logic                            bpu_ic_inval_ready_o,
 
     // Entries by state, and their lines and flags
     input logic   [Entries-1:0] free_i,
@@ -42,10 +43,13 @@ module dbp_mq_checker
     input pline_t [Entries-1:0] line_i,
     input logic   [Entries-1:0] demand_i,
     input logic   [Entries-1:0] stale_i,
+    input logic   [Entries-1:0] older_i   [Entries],
 
-    // Compare and write stages
+    // Compare, write and issue stages
     input logic                 compare_open_i,
-    input logic                 compare_free_found_i,
+    input logic   [Entries-1:0] compare_merge_hit_i,
+    input logic   [Entries-1:0] compare_free_pick_i,
+    input logic   [Entries-1:0] issue_pick_i,
     input logic                 write_open_i,
     input logic                 write_merge_i,
     input logic   [IdWidth-1:0] write_entry_i,
@@ -67,6 +71,7 @@ module dbp_mq_checker
   mask_t write_target;
   mask_t demand_effective;
   mask_t last_out;
+  mask_t open_candidates;
   int budget;
   logic miss_fire;
   logic req_fire;
@@ -96,6 +101,10 @@ module dbp_mq_checker
     if (refill_fire && bpu_ic_refill_o.last) begin
       last_out[skid_head_id_i] = 1'b1;
     end
+    open_candidates = free_i;
+    if (write_open_i) begin
+      open_candidates[write_entry_i] = 1'b0;
+    end
   end
 
   // Budget from the entries themselves
@@ -117,6 +126,7 @@ module dbp_mq_checker
   logic l2_open_q;
   logic [MqIdWidth-1:0] l2_open_id_q;
   logic [(1<<MqIdWidth)-1:0] l2_owed_q;
+  logic first_error_q;
   logic history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,12 +136,14 @@ module dbp_mq_checker
       l2_open_q    <= 1'b0;
       l2_open_id_q <= '0;
       l2_owed_q    <= '0;
+      first_error_q <= 1'b0;
       history_q    <= 1'b0;
     end else begin
       history_q <= 1'b1;
       if (refill_fire) begin
         mid_line_q <= !bpu_ic_refill_o.last;
         mid_line_pline_q <= bpu_ic_refill_o.pline;
+        first_error_q <= bpu_ic_refill_o.error;
       end
       if (fill_fire) begin
         l2_open_q    <= !l2_bpu_fill_i.last;
@@ -142,6 +154,61 @@ module dbp_mq_checker
       end
       if (req_fire) begin
         l2_owed_q[bpu_l2_req_o.id] <= 1'b1;
+      end
+    end
+  end
+
+  // Record the order in which entries open, and what issue saw
+  int unsigned open_serial_q;
+  int unsigned opened_at_q[Entries];
+  int unsigned retire_run_q[Entries];
+  mask_t wait_q;
+  mask_t demand_q;
+  logic req_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_serial_q <= 0;
+      wait_q        <= '0;
+      demand_q      <= '0;
+      req_free_q    <= 1'b0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        opened_at_q[entry]  <= 0;
+        retire_run_q[entry] <= 0;
+      end
+    end else begin
+      if (write_open_i) begin
+        opened_at_q[write_entry_i] <= open_serial_q;
+        open_serial_q <= open_serial_q + 1;
+      end
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        retire_run_q[entry] <= retiring_i[entry] ? retire_run_q[entry] + 1 : 0;
+      end
+      wait_q     <= wait_i;
+      demand_q   <= demand_i;
+      req_free_q <= !bpu_l2_req_valid_o || l2_bpu_req_ready_i;
+    end
+  end
+
+  // Choose the entry that the request register should have loaded
+  // An entry that waited in the previous cycle and is not free now was not
+  // freed then, so it was eligible.
+  mask_t issue_eligible;
+  mask_t issue_pool;
+  logic issue_expected;
+  logic [IdWidth-1:0] issue_oldest;
+
+  always_comb begin
+    logic found;
+    issue_eligible = wait_q & ~free_i;
+    issue_pool = (issue_eligible & demand_q) != '0 ? issue_eligible & demand_q : issue_eligible;
+    issue_expected = issue_pool != '0;
+    issue_oldest = '0;
+    found = 1'b0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (issue_pool[entry] && (!found || opened_at_q[entry] < opened_at_q[issue_oldest])) begin
+        issue_oldest = IdWidth'(entry);
+        found = 1'b1;
       end
     end
   end
@@ -214,6 +281,10 @@ module dbp_mq_checker
   a_inval_to_scan: assert property (mq_pf_inval_o == inval_fire)
   else $error("invalidation to the scan differs from the one taken");
 
+  // Rules of the scan
+  a_line_due: assert property (pf_line_valid_i |-> pf_mq_due_i)
+  else $error("probe line handed over with no response due");
+
   // Handshakes of the queue
   a_req_held: assert property (
     bpu_l2_req_valid_o && !l2_bpu_req_ready_i |=> bpu_l2_req_valid_o && $stable(bpu_l2_req_o))
@@ -276,9 +347,27 @@ module dbp_mq_checker
   a_l2_request_once: assert property (req_fire |-> !l2_owed_q[bpu_l2_req_o.id])
   else $error("request for ID %0d while the L2 still owes its line", bpu_l2_req_o.id);
 
+  // Request order
+  a_issue_load: assert property (past_valid && req_free_q |-> bpu_l2_req_valid_o == issue_expected)
+  else $error("request register load %0d with eligible entries %h",
+              bpu_l2_req_valid_o, issue_eligible);
+
+  a_issue_oldest: assert property (past_valid && req_free_q && issue_expected |->
+    bpu_l2_req_o.id[IdWidth-1:0] == issue_oldest && bpu_l2_req_o.prefetch == !demand_q[issue_oldest])
+  else $error("request register loaded entry %0d, not entry %0d", bpu_l2_req_o.id, issue_oldest);
+
   // Compare and write stages
-  a_open_finds_entry: assert property (compare_open_i |-> compare_free_found_i)
+  a_open_finds_entry: assert property (compare_open_i |-> open_candidates != '0)
   else $error("new line finds no free entry");
+
+  a_merge_hit_one: assert property ($onehot0(compare_merge_hit_i))
+  else $error("new line merges into entries %h", compare_merge_hit_i);
+
+  a_free_pick_one: assert property ($onehot0(compare_free_pick_i))
+  else $error("new line picks free entries %h", compare_free_pick_i);
+
+  a_issue_pick_one: assert property ($onehot0(issue_pick_i))
+  else $error("issue picks entries %h", issue_pick_i);
 
   a_demand_written: assert property (miss_fire |=>
     (write_open_i || write_merge_i) && write_demand_i && write_line_i == $past(ic_bpu_miss_i))
@@ -304,6 +393,11 @@ module dbp_mq_checker
       assert property (busy[first] && busy[second] && !stale_i[first] && !stale_i[second] |->
                        line_i[first] != line_i[second])
       else $error("entries %0d and %0d hold one line", first, second);
+
+      a_age_order :
+      assert property (!free_i[first] && !free_i[second] |->
+                       older_i[first][second] != older_i[second][first])
+      else $error("entries %0d and %0d have no single age order", first, second);
     end
   end
 
@@ -332,6 +426,20 @@ module dbp_mq_checker
       && (free_i[entry] || retiring_i[entry])
       |-> $past(last_out[entry] && bpu_ic_refill_o.demand))
     else $error("entry %0d freed with a demand miss and no demand refill", entry);
+
+    a_retire_start: assert property (last_out[entry] |=>
+      ($past(first_error_q || bpu_ic_refill_o.error) ? free_i[entry] : retiring_i[entry]))
+    else $error("entry %0d did not retire after its last beat", entry);
+
+    a_retire_hold: assert property (
+      retiring_i[entry] && retire_run_q[entry] < MqRetireCycles - 1 && !inval_fire |=>
+      retiring_i[entry])
+    else $error("entry %0d left its retiring window early", entry);
+
+    a_retire_end: assert property (
+      retiring_i[entry] && (retire_run_q[entry] >= MqRetireCycles - 1 || inval_fire) |=>
+      free_i[entry])
+    else $error("entry %0d did not free at the end of its retiring window", entry);
     // verilog_format: on
   end
 
@@ -374,6 +482,7 @@ bind dbp_mq dbp_mq_checker #(
     .ic_bpu_miss_valid_i  (ic_bpu_miss_valid_i),
     .bpu_ic_miss_ready_o  (bpu_ic_miss_ready_o),
     .ic_bpu_miss_i        (ic_bpu_miss_i),
+    .pf_line_valid_i      (pf_mq_line_i.valid),
     .pf_mq_inflight_i     (pf_mq_inflight_i),
     .pf_mq_due_i          (pf_mq_due_i),
     .mq_pf_room_o         (mq_pf_room_o),
@@ -398,8 +507,11 @@ bind dbp_mq dbp_mq_checker #(
     .line_i               (line_table),
     .demand_i             (demand_mask),
     .stale_i              (stale_mask),
+    .older_i              (older_q),
     .compare_open_i       (open_c),
-    .compare_free_found_i (free_found_c),
+    .compare_merge_hit_i  (merge_hit_c),
+    .compare_free_pick_i  (free_pick_c),
+    .issue_pick_i         (pick),
     .write_open_i         (write_w_q.open),
     .write_merge_i        (write_w_q.merge),
     .write_entry_i        (write_w_q.entry),

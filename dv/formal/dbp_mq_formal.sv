@@ -263,7 +263,7 @@ module dbp_mq_formal
   assert property (@(posedge clk_i) !rst_ni || !refill_valid || !old_q[head]);
 
   a_open_finds_entry :
-  assert property (@(posedge clk_i) !rst_ni || !u_mq.open_c || u_mq.free_found_c);
+  assert property (@(posedge clk_i) !rst_ni || !u_mq.open_c || (u_mq.free_pick_c != '0));
 
   // Induction lemmas
   typedef logic [IdWidth:0] count_t;
