@@ -811,7 +811,20 @@ them, and the block's own port rules that need no state of the queue.
 Apart from ``a_quiet_in_reset``, its assertions are off during reset.
 ``dbp_pf_checker`` and
 ``dbp_mq_checker`` hold the assertions of the two units and are bound in
-the same builds.
+the same builds. Among them, ``dbp_pf_checker`` requires that the scan
+loads only with ``PF_EN`` set and its pointer inside the window, that each
+load steps the pointer by exactly one entry, clamped as the scan's first
+step says (``a_ptr_step``), and that the pointer holds without a load
+(``a_ptr_hold``). ``dbp_mq_checker`` requires one-hot merge, free and issue
+picks (``a_merge_hit_one``, ``a_free_pick_one``, ``a_issue_pick_one``),
+exactly one order bit between any two live entries (``a_age_order``), that
+the request register loads the oldest eligible entry with demand entries
+first, judged from its own record of the order in which entries opened
+(``a_issue_load``, ``a_issue_oldest``), and that a line without error
+retires for exactly two cycles unless an invalidation ends it, while an
+error line frees at once (``a_retire_start``, ``a_retire_hold``,
+``a_retire_end``). Each of these was seen to fire on a fault planted in a
+copy of the unit.
 
 .. list-table::
    :header-rows: 1
