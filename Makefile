@@ -15,11 +15,21 @@ MACRO_MODELS := $(foreach cell,$(MACRO_CELLS),dv/macros/$(cell).v)
 TEST_JOBS ?= auto
 
 MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_JOBS  ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+MUTANT_JOBS  ?= $(shell nproc)
+
+# Compile the simulators through ccache where it is installed. A mutant then
+# recompiles only the C++ files that its changed line touches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR)/ccache)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
 
 .PHONY: ci lint lint-verilator lint-slang test coverage mutants formal formal-planted accuracy accuracy-loop accuracy-rtl prefetch model clean
 
-ci: lint test elab coverage formal mutants
+# The coverage run holds every test and fails on any failure, so CI leaves
+# out the plain run of make test
+ci: lint elab coverage formal mutants
 
 lint: lint-verilator lint-slang
 
@@ -47,6 +57,7 @@ coverage:
 	rm -f $(COVERAGE_DIR)/results.xml
 	DBP_COVERAGE=1 DBP_BUILD_ROOT=$(COVERAGE_DIR) $(PYTHON) -m pytest -q -n $(TEST_JOBS) \
 	  -o junit_logging=system-out --junitxml=$(COVERAGE_DIR)/results.xml dv/tests; status=$$?; \
+	  if [ $$status -eq 5 ]; then echo "coverage: no tests were collected"; fi; \
 	  $(PYTHON) dv/coverage/report.py --build $(COVERAGE_DIR) --junit $(COVERAGE_DIR)/results.xml && exit $$status
 
 mutants:

@@ -10,8 +10,8 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from workspace import ROOT, LineGone, apply_mutant, check_build, copy_tree
@@ -59,37 +59,17 @@ def run_test(tree, test, limit, log_path):
     return "fail", seconds
 
 
-def baseline(tests, jobs, keep):
-    """Run each test on the unchanged design, to size the watchdog."""
-    results = {}
-
-    def one(numbered):
-        number, test = numbered
-        tree = copy_tree(WORK / f"base{number}")
-        print(f"baseline {test}: running", flush=True)
-        status, seconds = run_test(tree, test, None, WORK / f"base{number}.log")
-        print(f"baseline {test}: {status} in {seconds:.0f} s", flush=True)
-        if not keep:
-            shutil.rmtree(tree, ignore_errors=True)
-        return test, status, seconds
-
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for test, status, seconds in pool.map(one, enumerate(sorted(tests))):
-            results[test] = (status, seconds)
-    return results
-
-
-def run_row(row, limits, keep):
+def run_row(row, limit, keep):
     """Apply one mutant to its own copy, check it builds and run its test."""
     tree = copy_tree(WORK / row["id"])
     try:
-        return judge(tree, row, limits)
+        return judge(tree, row, limit)
     finally:
         if not keep:
             shutil.rmtree(tree, ignore_errors=True)
 
 
-def judge(tree, row, limits):
+def judge(tree, row, limit):
     try:
         line = apply_mutant(tree, row["file"], int(row["line"]), row["old"], row["new"])
     except LineGone as error:
@@ -97,7 +77,7 @@ def judge(tree, row, limits):
     ok, messages = check_build(tree, row["file"])
     if not ok:
         return "no build", 0.0, "; ".join(messages[:3])
-    status, seconds = run_test(tree, row["test"], limits[row["test"]], WORK / f"{row['id']}.log")
+    status, seconds = run_test(tree, row["test"], limit, WORK / f"{row['id']}.log")
     outcome = {
         "pass": "survived",
         "fail": "killed",
@@ -107,6 +87,101 @@ def judge(tree, row, limits):
     }[status]
     note = f"line {line}" + (", watchdog expired" if status == "timeout" else "")
     return outcome, seconds, note
+
+
+def run_all(rows, jobs, factor, keep):
+    """Run the baselines and the rows on jobs threads.
+
+    Every baseline runs in one copy of the unchanged tree, so each simulator
+    is built once there and the compiler cache holds its objects for the
+    rows. A row starts as soon as its own test's baseline has passed, and the
+    rows of the longest tests go first. Returns the row results in table
+    order and the baselines.
+    """
+    uses = {}
+    for row in rows:
+        uses[row["test"]] = uses.get(row["test"], 0) + 1
+    waiting = sorted(uses, key=lambda test: (-uses[test], test))
+    base = {}
+    ready = []
+    results = {}
+    errors = []
+    running = [0]
+    state = threading.Condition()
+    tree = copy_tree(WORK / "base")
+
+    def one_baseline(test):
+        number = sorted(uses).index(test)
+        print(f"baseline {test}: running", flush=True)
+        status, seconds = run_test(tree, test, None, WORK / f"base{number}.log")
+        print(f"baseline {test}: {status} in {seconds:.0f} s", flush=True)
+        return status, seconds
+
+    def one_row(row, limit):
+        outcome, seconds, note = run_row(row, limit, keep)
+        print(f"{row['id']} {row['file']}:{row['line']} {row['kind']} {row['fault']}: "
+              f"{outcome} ({seconds:.0f} s, {note})", flush=True)
+        return outcome, seconds, note
+
+    def next_task():
+        """Baselines first, then the ready row with the longest baseline, None when all is done."""
+        with state:
+            while True:
+                broken = any(status != "pass" for status, _ in base.values())
+                if errors:
+                    return None
+                if waiting:
+                    running[0] += 1
+                    return ("baseline", waiting.pop(0))
+                if ready and not broken:
+                    running[0] += 1
+                    ready.sort(key=lambda item: (-base[item[1]["test"]][1], item[0]))
+                    return ("row",) + ready.pop(0)
+                if running[0] == 0 or broken:
+                    return None
+                state.wait()
+
+    def worker():
+        while True:
+            task = next_task()
+            if task is None:
+                return
+            try:
+                if task[0] == "baseline":
+                    test = task[1]
+                    outcome = one_baseline(test)
+                    with state:
+                        base[test] = outcome
+                        if outcome[0] == "pass":
+                            limit = factor * outcome[1] + 60
+                            ready.extend((index, row, limit) for index, row in enumerate(rows)
+                                         if row["test"] == test)
+                else:
+                    _, index, row, limit = task
+                    outcome = one_row(row, limit)
+                    with state:
+                        results[index] = (row,) + outcome
+            except Exception as error:
+                with state:
+                    errors.append(error)
+                raise
+            finally:
+                with state:
+                    running[0] -= 1
+                    state.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
+    if not keep:
+        shutil.rmtree(tree, ignore_errors=True)
+    if all(status == "pass" for status, _ in base.values()) and len(results) != len(rows):
+        raise RuntimeError(f"{len(results)} of {len(rows)} rows ran")
+    return [results[index] for index in sorted(results)], base
 
 
 def main():
@@ -137,21 +212,11 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     print(f"{len(rows)} mutants, {args.jobs} at a time, work in {WORK}", flush=True)
-    base = baseline({row["test"] for row in rows}, args.jobs, args.keep)
-    broken = [test for test, (status, _) in base.items() if status != "pass"]
+    results, base = run_all(rows, args.jobs, args.watchdog_factor, args.keep)
+    broken = [test for test, (status, _) in sorted(base.items()) if status != "pass"]
     if broken:
         print("the unchanged design fails " + ", ".join(broken) + ", so no mutant can be judged")
         return 1
-    limits = {test: args.watchdog_factor * seconds + 60 for test, (_, seconds) in base.items()}
-
-    def one(row):
-        outcome, seconds, note = run_row(row, limits, args.keep)
-        print(f"{row['id']} {row['file']}:{row['line']} {row['kind']} {row['fault']}: "
-              f"{outcome} ({seconds:.0f} s, {note})", flush=True)
-        return row, outcome, seconds, note
-
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(one, rows))
 
     report = WORK / "results.csv"
     with report.open("w", newline="") as stream:
