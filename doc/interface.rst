@@ -865,7 +865,10 @@ register at *y*, is not marked stale, and its request leaves after the
 invalidation. A stale entry with a demand flag is requested again once its
 stale line has drained. No line read before an invalidation is therefore
 installed after it, and every demand miss taken still gets one refill of
-its line.
+its line, provided the invalidations leave it a whole round trip (the L2
+taking the request, its latency and the refill port). Invalidations that
+come closer together than that can keep a demand line stale and requested
+again without bound.
 
 Same-cycle rules
 ~~~~~~~~~~~~~~~~
