@@ -539,6 +539,7 @@ class Probe:
     cycle: int
     idx: int
     line: int
+    ptr: int = 0
 
 
 class ScanChecker:
@@ -551,6 +552,7 @@ class ScanChecker:
         self.filter = deque(maxlen=PF_FILTER_DEPTH)
         self.last = None
         self.last_final = None
+        self.fetch_ptr = 0
 
     def invalidated(self):
         self.filter.clear()
@@ -561,7 +563,12 @@ class ScanChecker:
         if self.last_final is not None:
             moved_back = ((final_ptr - self.last_final) & FTQ_PTR_MASK) >= 64
         self.last_final = final_ptr
+        self.fetch_ptr = fetch_ptr
         if release_valid or moved_back:
+            self.last = None
+
+        # Forget the last probe once fetch passes it, because its FTQ slot comes back into the window on the next lap
+        if self.last is not None and ((self.last.ptr - fetch_ptr) & FTQ_PTR_MASK) >= 64:
             self.last = None
         return moved_back
 
@@ -596,4 +603,5 @@ class ScanChecker:
 
     def accepted(self, cycle, idx, line):
         self.filter.append(line)
-        self.last = Probe(cycle, idx, line)
+        ptr = (self.fetch_ptr + ((idx - self.fetch_ptr) & FTQ_IDX_MASK)) & FTQ_PTR_MASK
+        self.last = Probe(cycle, idx, line, ptr)
