@@ -1,5 +1,6 @@
 # Prefetch and miss-queue scoreboard and cases
 
+import json
 import os
 import random
 from collections import Counter, deque
@@ -1462,3 +1463,47 @@ async def mixed_traffic(dut):
     )
     if harness.cycle > budget:
         raise CheckFailure(f"run took {harness.cycle} cycles, more than its budget of {budget}")
+
+
+# Cases run again with the memory and backend settings of a long run
+
+def soak_settings(name):
+    """Settings in the JSON object of an environment variable, lists read as ranges."""
+    try:
+        values = json.loads(os.environ.get(name, "") or "{}")
+    except json.JSONDecodeError as error:
+        raise CheckFailure(f"{name} is not a JSON object: {error}") from None
+    return {key: tuple(value) if isinstance(value, list) else value for key, value in values.items()}
+
+
+@cocotb.test()
+async def soak_case(dut):
+    """The prefetch case named in TOP_SOAK_CASE, with TOP_SOAK_MEMORY and TOP_SOAK_BACKEND over its own settings."""
+    name = os.environ.get("TOP_SOAK_CASE", "")
+    case = globals().get(name)
+    if name == "soak_case" or not hasattr(case, "func"):
+        raise CheckFailure(f"TOP_SOAK_CASE names no prefetch case: {name!r}")
+    memory = soak_settings("TOP_SOAK_MEMORY")
+    backend = soak_settings("TOP_SOAK_BACKEND")
+    unknown = [key for key in memory if key not in MemoryKnobs.__dataclass_fields__]
+    unknown += [key for key in backend if key not in Knobs.__dataclass_fields__]
+    if unknown:
+        raise CheckFailure(f"unknown memory or backend settings: {', '.join(unknown)}")
+    plain_cache, plain_bench = small_cache, make_prefetch_bench
+
+    # Give the row's settings the last word, over those of the case
+    def soak_cache(**changes):
+        return MemoryKnobs(**{**SMALL_CACHE, **changes, **memory})
+
+    def soak_bench(dut, memory_knobs, knobs=None):
+        knobs = knobs or Knobs()
+        for key, value in backend.items():
+            setattr(knobs, key, value)
+        dut._log.info("%s with memory settings %s and backend settings %s", name, memory, backend)
+        return plain_bench(dut, memory_knobs, knobs)
+
+    globals().update(small_cache=soak_cache, make_prefetch_bench=soak_bench)
+    try:
+        await case.func(dut)
+    finally:
+        globals().update(small_cache=plain_cache, make_prefetch_bench=plain_bench)
