@@ -9,45 +9,49 @@ every redirect. The tables learn only at commit. A fetch-directed
 prefetcher walks the queue ahead of fetch and requests the missing
 instruction lines from the L2 through its own miss queue.
 
-This is release 1.1, which adds an indirect target predictor. The `ID`
-register reads 0x44420101: part 0x4442, release 1.1. The whole block is
-placed and routed on ASAP7 at 575 MHz with positive setup and hold slack at
-the slow and fast corners, and the routed netlist is proved equal to the
-RTL.
+This is release 1.2. It adds the fetch-directed instruction prefetcher and
+its miss queue, with new ports to the instruction cache and the L2, the
+`CTRL.PF_EN` enable, the `ERR.FILL` error and counters 24 to 33. Release
+1.1 added the indirect target predictor. The `ID` register reads
+0x44420102 (part 0x4442, release 1.2). The whole block is placed and routed
+on ASAP7 at 575 MHz with positive setup and hold slack at the slow and fast
+corners, and the routed netlist is proved equal to the RTL.
 
 ```
-                 +-----------------------+  lines  +------------------------+
-   probe <-------|  prefetch scan:       |-------->|  miss queue: 16        |----> L2 request
-   probe rsp --->|  prefetch pointer,    |         |  entries, 2 kept for   |<---- L2 fill
-                 |  scan register,       |         |  demand, 2-beat skid   |----> refill
-                 |  8-line filter        |         |  buffer, retiring      |<---- demand miss
-                 +-----------+-----------+         |  window                |<---- invalidation
-                             ^ final entries       +------------+-----------+
-                             |                                  ^ redirect release
-                 +-----------+----------------------------------+---+
-   redirect ---->|  FTQ: 64 entries, BPU / fetch / commit pointers  |----> fetch request
-   commit ------>|  fetch fields in flops, training meta memory     |----> fetch flush
-                 +--------+-----------------------+--------------+--+
-                   restart|                 s1..s3|        commit|u1
-                          v                       |              v
-  +---------+   +-------------------+            |    +-------------------+
-  | micro-  |<->| next-PC mux, PC   |   s0 addr  |    | update pipeline   |
-  | BTB 32  |   | s0 s1 s2 s3 valid |------+     |    | u1 flops, u2      |
-  +---------+   | final select,     |      |     |    | decide, u3 memory |
-                | override compare  |      v     |    +---------+---------+
-                +---------+---------+  +--------------------+    |
-                          |            | main BTB 512x4     |<---+
-   +---------------+      |            | bimodal 8K         |<---+
-   | history: 1024 |<---->|            | TAGE T1..T6        |<---+
-   | bits, 33 folds|      |            | ITP T1..T5         |<---+
-   | path history  |      |            +--------------------+    |
-   | checkpoints   |      |            | loop predictor 32  |<---+
-   +---------------+      +----------->| return stack 16+64 |<---+
-                                       +--------------------+
-                 +--------------------------------------------------+
+                 +-----------------------+  missing  +------------------------+
+  cache probe <--|  prefetch scan:       |   lines   |  miss queue:           |--> L2 request
+  probe resp. -->|  prefetch pointer,    |---------->|  16 entries, 2 kept    |<-- L2 fill
+                 |  scan register,       |           |  for demand misses,    |--> cache refill
+                 |  8-line filter,       |<----------|  age matrix, 2-beat    |<-- cache demand miss
+                 |  probe pipeline       |   room    |  skid buffer, retiring |<-- cache invalidation
+                 +-----------+-----------+           |  window                |
+                             ^ final entries         +-----------+------------+
+                             |                                   ^ redirect release
+                 +-----------+-----------------------------------+------+
+   redirect ---->|  FTQ: 64 entries, BPU / fetch / commit pointers      |----> fetch request
+   commit ------>|  fetch fields in flops, training meta memory         |----> fetch flush
+                 +--------+-----------------------+----------------+----+
+                   restart|                 s1..s3^          commit|u1
+                          v                       |                v
+  +---------+   +-------------------+             |      +-------------------+
+  | micro-  |<->| next-PC mux, PC   |-------------+      | update pipeline   |
+  | BTB 32  |   | s0 s1 s2 s3 valid |                    | u1 flops, u2      |
+  +---------+   | final select,     |                    | decide, u3 memory |
+                | override compare  |                    +---------+---------+
+                +---------+---------+                              |
+                          |   s0 address  +--------------------+   |
+                          +-------------->| main BTB 512x4     |<--+
+   +---------------+      |               | bimodal 8K         |<--+
+   | history: 1024 |<---->|               | TAGE T1..T6        |<--+
+   | bits, 33 folds|      |               | ITP T1..T5         |<--+
+   | path history  |      |               +--------------------+   |
+   | checkpoints   |      |               | loop predictor 32  |<--+
+   +---------------+      +-------------->| return stack 16+64 |<--+
+                                          +--------------------+
+                 +---------------------------------------------------+
    APB3 <------->|  registers: enables, table flush, status, errors, |
-                 |  34 event counters of 64 bits                    |
-                 +--------------------------------------------------+
+                 |  34 event counters of 64 bits                     |
+                 +---------------------------------------------------+
 ```
 
 ## Features
@@ -85,8 +89,10 @@ RTL.
   misses, a demand miss merges into a prefetch of its line, fills pass to
   the cache through a two-beat skid buffer, and each installed line stays
   in a retiring window for two cycles so that a probe that raced the
-  install opens no second request. After a `fence.i` invalidation, no
-  line read before it is installed.
+  install opens no second request. A redirect frees the waiting
+  prefetches that only its flushed blocks wanted, and a request the L2 has
+  taken runs to completion. After a `fence.i` invalidation, no line read
+  before it is installed.
 - APB3 register unit with enables for the micro-BTB, TAGE, loop predictor,
   return stack, indirect target predictor and prefetcher, a table-flush
   command, sticky errors with the offending index or fill ID and 34
@@ -97,6 +103,55 @@ The interfaces and every prediction and training rule are specified in
 `doc/interface.rst` and `doc/prediction.rst`. `doc/microarchitecture.rst`
 describes the pipeline, `doc/verification.rst` the testbench and
 `doc/design_review.rst` the review of the plan.
+
+## Prefetch ports
+
+Release 1.2 adds the ports below to `dbp_top`. The fetch, redirect, commit
+and register ports are unchanged. The block owns neither the instruction
+cache nor the instruction TLB and reaches them through these ports. A line
+is 64 bytes and moves as two 32-byte beats. A transfer takes place in a
+cycle in which its valid and ready are both high, and every valid, ready
+and payload that the block drives on these ports comes from its registers.
+The payload types are packed structs of `dbp_pkg`, with their widths in
+bits given in parentheses.
+
+| Group | Port | Direction | Width or type | Meaning |
+|---|---|---|---|---|
+| Probe | `bpu_ic_probe_valid_o` | out | 1 | Probe valid |
+| Probe | `ic_bpu_probe_ready_i` | in | 1 | The instruction cache takes the probe |
+| Probe | `bpu_ic_probe_o` | out | `vline_t` (33) | Virtual line to look up, PC bits 37:5 |
+| Probe | `ic_bpu_probe_rsp_valid_i` | in | 1 | Probe response valid, two cycles after the probe was taken |
+| Probe | `ic_bpu_probe_rsp_i` | in | `probe_rsp_t` (52) | Outcome (present, missing or no translation) and the physical line |
+| Demand miss | `ic_bpu_miss_valid_i` | in | 1 | Demand miss valid |
+| Demand miss | `bpu_ic_miss_ready_o` | out | 1 | Demand miss taken |
+| Demand miss | `ic_bpu_miss_i` | in | `pline_t` (50) | Physical line of the miss, address bits 55:6 |
+| L2 request | `bpu_l2_req_valid_o` | out | 1 | Request valid |
+| L2 request | `l2_bpu_req_ready_i` | in | 1 | The L2 takes the request |
+| L2 request | `bpu_l2_req_o` | out | `l2_req_t` (55) | Physical line, miss-queue entry as the 4-bit ID, prefetch hint |
+| L2 fill | `l2_bpu_fill_valid_i` | in | 1 | Fill beat valid |
+| L2 fill | `bpu_l2_fill_ready_o` | out | 1 | Fill beat taken |
+| L2 fill | `l2_bpu_fill_i` | in | `l2_fill_t` (262) | ID, 32 bytes of data, last-beat and error flags |
+| Refill | `bpu_ic_refill_valid_o` | out | 1 | Refill beat valid |
+| Refill | `ic_bpu_refill_ready_i` | in | 1 | The instruction cache takes the beat |
+| Refill | `bpu_ic_refill_o` | out | `refill_t` (310) | Physical line, beat number, data, and the last-beat, error and demand flags |
+| Invalidation | `ic_bpu_inval_valid_i` | in | 1 | Invalidate the whole instruction cache, as for `fence.i` |
+| Invalidation | `bpu_ic_inval_ready_o` | out | 1 | Invalidation taken |
+
+The demand-miss, fill and invalidation readys rise when the block leaves
+reset, together with `apb_pready_o`, and do not wait for the
+initialization sweep. The table flush leaves the prefetcher and the miss
+queue alone. The registers gain these fields:
+
+| Register | Field | Meaning |
+|---|---|---|
+| `ID` | all | 0x44420102 |
+| `CTRL` | `PF_EN` (bit 5, reset 1) | The prefetch scan probes the lines of queued blocks. Demand misses are handled the same way with it clear. |
+| `ERR` | `FILL` (bit 2), `FILL_ID` (bits 27:24) | A fill beat was dropped as a protocol error, and the ID of the first such beat |
+| `CNT_LO[n]`, `CNT_HI[n]` | *n* = 24 to 33 | `PF_PROBES`, `PF_PRESENT`, `PF_NO_XLATE`, `PF_ISSUED`, `PF_FLUSHED`, `DEMAND_MISSES`, `DEMAND_LATE`, `FILL_ERRORS`, `STALE_DROPS` and `FILL_PROTOCOL_ERRORS` |
+
+`doc/interface.rst` (section Instruction prefetch) gives every field, the
+cycle timing, the outcome where two rules meet on one entry, and the rules
+that your instruction cache and L2 must keep.
 
 ## Layout
 
@@ -114,13 +169,15 @@ describes the pipeline, `doc/verification.rst` the testbench and
 ## Running
 
 `make ci` is the test command. It runs `make lint` (Verilator `-Wall` and
-slang), `make test` (every cocotb test on Verilator, with assertions on),
-`make elab` (the synthesis tool's design rule check), `make coverage`
-(line and branch coverage of `rtl/` over the whole suite, with the cover
-points of the test plan), `make formal` (SymbiYosys proofs at small sizes,
-then top-level tests with every bound checker in the team's simulator) and
-`make mutants` (30 one-line faults, each run against its test). `.ci/run`
-installs what these need and calls `make ci`.
+slang), `make elab` (the synthesis tool's design rule check), `make
+coverage` (every cocotb test on Verilator with assertions on, built with
+line and branch coverage of `rtl/`, and the cover points of the test plan),
+`make formal` (SymbiYosys proofs at small sizes, then top-level tests with
+every bound checker in the team's simulator) and `make mutants` (52
+one-line faults, each run against its test). The coverage run fails on any
+failing test, so it is also CI's test run. `make test` runs the same tests
+without coverage and is not part of `make ci`. `.ci/run` installs what
+these need, ccache included, and calls `make ci`.
 
 The release steps run outside `make ci`. `make pnr` synthesizes the whole
 block and takes it through placement, clock tree, routing and extraction
@@ -133,16 +190,30 @@ the synthesized netlist, and `make gate-reset` starts that netlist from
 unknown values and checks its control outputs through reset.
 `tools/README.rst` tells which tool runs each step.
 
-`make synth` synthesizes the whole design at the slow corner,
-`make accuracy` runs the accuracy study on the model, `make accuracy-rtl`
-the short-trace study on the RTL and `make formal-planted` the deliberate
-faults that show every proved assertion can fire. `make prefetch` counts
-demand misses and fetch stall cycles per 1,000 instructions on the RTL
-with `CTRL.PF_EN` clear and set, over two large programs with the
-instruction-cache and L2 models, and needs the same cross compiler and
-QEMU as `make accuracy`. `make model` checks the two Murphi models of the
-miss queue in `dv/protocol/` with rumur (Debian package `rumur`), as
-`dv/protocol/README.rst` describes. None of these is part of `make ci`.
+The targets below also run outside `make ci`. `make synth` synthesizes the
+whole design at the slow corner, `make accuracy` runs the accuracy study on
+the model, `make accuracy-loop` its loop-predictor study, `make
+accuracy-rtl` the short-trace study on the RTL and `make formal-planted`
+the deliberate faults that show every proved assertion can fire.
+
+`make prefetch` counts demand misses and fetch stall cycles per 1,000
+instructions on the RTL with `CTRL.PF_EN` clear and then set, over two
+large programs with the instruction-cache and L2 models. It needs the same
+cross compiler and QEMU as `make accuracy`.
+
+`make model` checks the two Murphi models of the miss queue in
+`dv/protocol/` with rumur (Debian package `rumur`) and needs a C compiler.
+`mq_messages.m` treats every transfer as one message, and `mq_pipeline.m`
+follows the queue cycle by cycle through its compare and write stages,
+budget, request register, skid buffer and retiring window. Both run at
+three entries, one of them kept for demand misses, and two lines, and the
+target fails if either model finds an error or runs past five minutes. The
+models leave out reset, the recent-line filter and the FTQ scan (their
+prefetcher may offer any line in any cycle instead), probes without
+translation, fill protocol errors from a faulty L2, and the counters and
+the error register. A redirect in them frees one waiting prefetch entry
+per cycle. `dv/protocol/README.rst` gives their properties and the
+decisions taken from them.
 
 ## Measured results
 
@@ -164,18 +235,19 @@ with the prefetcher, and `make pnr` ran as its layout and check steps after
 | Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 43.2% fewer conditional mispredictions (96.53 against 169.96 per 1,000 conditional branches) over the first 50,000 instructions of each of the 14 workloads, with the loop predictor off; the model in the same harness gives 43.9% | `make accuracy-rtl` |
 | Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 80 ps of worst setup slack, with the input and output delays of the prefetch ports, on the path from the probe response port through the miss queue's compare stage into its request register; 235,611 cells including 130 register file macros, 42,990 of them registers, 64,214 µm² in all | `make synth` |
+| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +36.1 ps (a bit of the demand-miss line port into an entry of the miss queue), worst hold slack +51.1 ps, after extraction | `make pnr` |
+| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +311.9 ps, worst hold slack +13.4 ps | `make pnr` |
+| Routing | every net routed, no router DRC violation | 280,065 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
+| Layout size | (reported, no target) | 275,500 cells and 130 register file macros (fakeregfile_64x64), 68,035 µm² of cells and macros on a 383.6 × 383.6 µm die at 45% core utilization | `make pnr` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 439 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
+| Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_prefetch.mixed_traffic` on random program 72, seed 1124, with the cache and L2 models: passed in 1,321 cycles with 0 output mismatches against the RTL run beside it, over 165 probes, 126 prefetch requests and 16 demand requests to the L2 with fills out of order, 202 refill beats and 6 invalidations, with counters 24 to 33 equal to the prefetch model under traffic and at rest (`PF_ISSUED` 126, `DEMAND_MISSES` 14, `DEMAND_LATE` 3, `STALE_DROPS` 41) | `make gate-test` |
+| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,350), 99.9% of branches (835 of 836; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (86, 44) and `dbp_mq` (205, 77) hit; all 228 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 52 rows: the 30 of release 1.0, 10 drawn on the indirect target predictor and 12 drawn on the prefetch scan, the miss queue and the lines changed for them (7 control, 5 datapath). 51 killed, and M052, equivalent at the ports, waived with its reason | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, among them the ITP's allocation rule, each commit training with its own entry's meta, and the miss queue's one live entry per line, no demand entry freed without its refill and no stale beat passed on (depth 6); 25 planted faults, the six of the miss queue and the scan caught | `make formal`, `make formal-planted` |
-| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 29.1 ps of worst setup slack, with the prefetcher and the input and output delays of its ports, on the path from the redirect port into the queue's release count; 243,919 cells including 130 register file macros, 42,990 of them registers, 64,692 µm² in all | `make synth` |
+| Protocol models | no line with two live requests, every demand miss taken answered by one refill of its line, no line read before an invalidation installed after it, no deadlock, each model within five minutes | `mq_messages` 666,304 states in 14 s and `mq_pipeline` 4,915,582 states in 151 s on 8 threads, no error, at three entries (one kept for demand misses) and two lines | `make model` |
 | Prefetch figure | (reported, no target) | demand misses per 1,000 instructions 59.54 to 13.53 on `large_phases` and 62.22 to 14.63 on `large_walk`, fetch stall cycles per 1,000 instructions 2,160.7 to 334.8 and 2,247.9 to 360.8, `CTRL.PF_EN` 0 against 1, over 120,000 instructions each (IPC 0.40 to 1.24 and 0.38 to 1.19). Cache model 32 KiB, 8 ways, 64-byte lines, tree pseudo-LRU; L2 latency 20 to 40 cycles with fills out of order; probe, refill and L2 ready 0.8, 0.85 and 0.8; no errors or invalidations | `make prefetch` |
-| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +39.1 ps (demand-miss valid port into the miss queue's write stage), worst hold slack +55.9 ps, after extraction | `make pnr` |
-| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +280.3 ps, worst hold slack +10.5 ps | `make pnr` |
-| Routing | every net routed, no router DRC violation | 291,263 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
-| Layout size | (reported, no target) | 286,197 cells and 130 register file macros (fakeregfile_64x64), 68,760 µm² of cells and macros on a 385.0 × 385.0 µm die at 45% utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 142 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
-| Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_regs.counters_model` on `itp_dispatch`, seed 706, for 3,000 cycles with the cache and L2 models: passed with 0 output mismatches against the RTL run beside it, the prefetch ports included, over 85 probes, 39 prefetch requests to the L2, 5 demand misses and 84 refill beats. This run has no invalidation, and its new counters are compared with the bench's counts rather than with the prefetch model | `make gate-test` |
-| Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 
 The accuracy study runs on the reference model, which the RTL matches bit
 for bit in every top-level test. `make accuracy-rtl` runs the RTL with its
@@ -189,7 +261,7 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 444 tests. Every top-level test runs with models of the
+`make test` runs 453 tests. Every top-level test runs with models of the
 instruction cache and the L2, and in all but five of them fetch waits for
 its own misses. The tests are the top level against the reference model
 (44 cases, directed and random on fixed seeds, with backpressure, illegal
@@ -197,7 +269,7 @@ indices, a full queue, back-to-back redirects, reset in mid-traffic, a
 random initial state, enable changes and table flushes under traffic), the
 indirect target predictor's cases (one for each review finding I1 to I5,
 enable changes under traffic and a useful-bit reset in a burst of
-mispredictions), the prefetch cases (20, with the miss queue compared with
+mispredictions), the prefetch cases (24, with the miss queue compared with
 its model in every cycle, one for each review finding P1 to P5 and three
 from the protocol models), the register and reset tests, the memory read,
 per-slot event and useful-counter reset cases, requests that meet on one
@@ -214,18 +286,17 @@ the instruction-cache and L2 models, and the model's own tests.
 | CI takes about 53 minutes | `.ci/run` on a clean clone took 53 minutes (tests 11, coverage about 18, mutants about 22; the mutants alone took 26 minutes in a second run after one row was moved), while a full layout shared the machine for part of the first run. Every top-level test now runs the cache and L2 models, and the prefetcher added 104 tests and 12 mutant rows. Nothing was moved out of CI. |
 | Five top-level cases run with fetch not waiting for its misses | `counters_model-alloc_fail-708`, `useful_reset-useful_reset-905`, `slot_events-alloc_fail_two_slots-906`, `useful_reset-itp_useful_reset-1208` and `meetings-random51-1101` time one event against the blocks in flight, and the cold-start stalls of fetch moved those events out of their runs. In these cases fetch keeps its own random backpressure and does not wait for its misses, while the cache model still raises and checks every demand miss (`CASE_MEMORY` in `dv/tests/test_top.py`). Every other top-level case runs with fetch waiting. |
 | A demand miss for a line already in the queue waits while no entry is free | The demand port's ready is formed from registers, so it cannot compare the line in its own cycle, and it is low whenever the budget has no free entry. Such a miss is taken, and merges, once an entry frees. |
+| A demand miss can starve under very frequent invalidations | Each invalidation marks an issued demand entry stale, including one whose request still waits in the request register, and the entry is requested again only after its stale line has drained. When invalidations come closer together than a demand round trip (the L2 taking the request, its latency and the refill port), the same miss can be sent again and again without being answered. A soak run with an invalidation every five cycles or so and a slow L2 held one miss for over 3,000 cycles, with the design and the model in step every cycle. The specification gives no forward-progress bound for that case, and `fence.i` does not come that often. |
 | A demand miss can wait three cycles for probe responses | Room for probes is cut in the cycle after a demand miss waited, so a probe can still be taken in the miss's first cycle and a third response can follow, one more than `ProbeLatency`. |
 | Mutant M052 is waived | The fault writes the wide-end bit as 1 when s1 writes an entry. s2 or a redirect rewrites the bit before the entry can enter the scan window, and the scan reads no entry outside the window, so no port sees the fault. |
-| A scan pointer clamped one cycle late is not seen | A fault that moves the prefetch pointer to the final pointer, instead of the window's end, when fetch has run ahead of the final pointer delays the scan by one cycle, and no check or test sees it. It was found while planting faults for the proofs and is not a mutant row. |
-| Release 1.2 not yet declared | The layout, equivalence and reset checks pass with the prefetcher, but the gate-level test still runs `counters_model` on `itp_dispatch`, which has no invalidation and compares the new counters with the bench's counts, not with the prefetch model. The `ID` register reads release 1.1 until that run is done. |
+| A scan pointer clamped one cycle late is seen only by the unit testbench | A fault that moves the prefetch pointer to the final pointer, instead of the window's end, when fetch has run ahead of the final pointer delays the scan by one cycle. The prefetch scan's unit testbench catches it (the checker's window and pointer-step assertions), but the top-level cases never reach that pointer state, so no top-level check sees it. It is not a mutant row. |
 | Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
-| Gate-level test runs beside the RTL for 3,000 cycles | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the run is cut from 15,000 cycles. |
+| Gate-level test runs beside the RTL in a short case | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the netlist run is `mixed_traffic`, which needs about 1,300 cycles, rather than a long random case. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
-| Thin setup margin at the slow corner | The layout estimate of `make synth` leaves 29.1 ps with the prefetcher and the delays of its ports (72.3 ps before those delays were set, 2.45 ps in release 1.1), and the routed layout leaves 39.1 ps at the slow corner, on the path from the demand-miss valid port through the miss queue's line compares into its write stage. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
-| Power grid via warnings near the macros | The router logs 93 warnings that no via was inserted between M4 and M5 and about 96 removed vias around the macros. `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
+| Thin setup margin at the slow corner | The routed layout leaves 36.1 ps at the slow corner, on the path from the demand-miss line port through the miss queue's line compares and the keep-on-match rule into an entry's load enable (39.1 ps into the write stage before the entries had enables). The layout estimate of `make synth` leaves 80 ps. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
+| Power grid via warnings near the macros | In the release 1.2 layout the power grid step logs 108 distinct warnings that no via was inserted between M4 and M5 and 74 that vias were removed around the macros. `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
 | Mutant rows are 30 control and 22 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
 | Five assertions fire only in the proofs | The planted faults of the pointer order, reservations and progress properties are caught by the testbench's own checks first, which end the simulation before the bound checker fires. The proofs show that each of these assertions fires. |
-
