@@ -2108,8 +2108,8 @@ it could reuse them.
      - 199 of 199
      - 66 of 66
    * - ``dbp_ftq``
-     - 190 of 190
-     - 96 of 96
+     - 191 of 191
+     - 98 of 98
    * - ``dbp_hist``
      - 71 of 71
      - 35 of 35
@@ -2132,11 +2132,11 @@ it could reuse them.
      - 150 of 150
      - 43 of 43
    * - ``dbp_mq``
-     - 205 of 205
-     - 77 of 77
+     - 226 of 226
+     - 103 of 103
    * - ``dbp_pf``
-     - 86 of 86
-     - 44 of 44
+     - 90 of 90
+     - 47 of 47
    * - ``dbp_pkg``
      - 47 of 47
      - 11 of 11
@@ -2171,12 +2171,15 @@ it could reuse them.
      - 46 of 46
      - 18 of 18
    * - Block
-     - 2,350 of 2,350 (100.0%)
-     - 835 of 836 (99.9%)
+     - 2,376 of 2,376 (100.0%)
+     - 866 of 867 (99.9%)
 
-The top-level runs alone reach every line and branch of ``dbp_pf``,
-``dbp_mq`` and the lines that the prefetcher added to ``dbp_ftq`` and
-``dbp_regs``, and so do the two unit testbenches alone for their units.
+Before the miss queue's entries and the scan's read register had load
+enables, the top-level runs alone reached every line and branch of
+``dbp_pf``, ``dbp_mq`` and the lines that the prefetcher added to
+``dbp_ftq`` and ``dbp_regs``, and so did the two unit testbenches alone for
+their units. That split was not measured again after the enables were
+added, and the figures above are of the whole suite.
 Note that many rules of the scan and the miss queue sit in continuous
 assignments, which carry no point. The second line of a block, the
 response without a translation and the fill beat for a request that the
