@@ -4,9 +4,11 @@ import fcntl
 import hashlib
 import os
 import subprocess
+import sys
 from pathlib import Path
 
 import cocotb
+from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
 PACKAGE_CONFIG = Path(__file__).resolve().parents[1] / "coverage" / "package.vlt"
@@ -57,3 +59,26 @@ def build_once(build_dir, sources, toplevel, build_args, timescale=("1ns", "1ps"
         else:
             print(f"reusing the build of {toplevel} in {build_dir}")
     return runner
+
+
+def run_unit_test(runner, build_dir, test_dir, toplevel, module, name, seed, paths, plusargs=()):
+    """Run one test of a unit testbench, which must run once and pass."""
+    # The simulator finds the test module through this process's path
+    for path in paths:
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    print(f"running {name}, seed {seed}")
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
+        test_module=module,
+        test_filter=f"^{module}\\.{name}$",
+        build_dir=build_dir,
+        test_dir=test_dir,
+        results_xml=str(test_dir / "results.xml"),
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+    )
+    tests, failed = get_results(results)
+    assert tests == 1, f"{tests} tests ran for {name}"
+    assert failed == 0, f"{name} failed"

@@ -1,12 +1,10 @@
 """Fetch target queue unit tests on Verilator."""
 
-import sys
 import time
 from pathlib import Path
 
 import pytest
-from cocotb_tools.check_results import get_results
-from simbuild import build_once, build_root
+from simbuild import build_once, build_root, run_unit_test
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_ROOT = build_root(ROOT)
@@ -89,21 +87,4 @@ def ftq_build():
 def test_ftq(ftq_build, name):
     runner, build_dir = ftq_build
     test_dir = BUILD_DIR / "run" / name
-    # The simulator finds the test module through this process's path
-    if str(TEST_MODULE_DIR) not in sys.path:
-        sys.path.insert(0, str(TEST_MODULE_DIR))
-    print(f"running {name}, seed {SEED}")
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="ftq_tests",
-        test_filter=f"^ftq_tests\\.{name}$",
-        build_dir=build_dir,
-        test_dir=test_dir,
-        results_xml=str(test_dir / "results.xml"),
-        seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-    )
-    tests, failed = get_results(results)
-    assert tests == 1, f"{tests} tests ran for {name}"
-    assert failed == 0, f"{name} failed"
+    run_unit_test(runner, build_dir, test_dir, TOPLEVEL, "ftq_tests", name, SEED, (TEST_MODULE_DIR,))

@@ -1,11 +1,9 @@
 """Return address stack unit tests on Verilator."""
 
-import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.check_results import get_results
-from simbuild import build_once, build_root
+from simbuild import build_once, build_root, run_unit_test
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_ROOT = build_root(ROOT)
@@ -65,21 +63,4 @@ def ras_build():
 def test_ras(ras_build, name):
     runner, build_dir = ras_build
     test_dir = BUILD_DIR / "run" / name
-    # The simulator finds the test modules through this process's path
-    if str(TEST_MODULE_DIR) not in sys.path:
-        sys.path.insert(0, str(TEST_MODULE_DIR))
-    print(f"running {name}, seed {SEED}")
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="ras_tests",
-        test_filter=f"^ras_tests\\.{name}$",
-        build_dir=build_dir,
-        test_dir=test_dir,
-        results_xml=str(test_dir / "results.xml"),
-        seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-    )
-    tests, failed = get_results(results)
-    assert tests == 1, f"{tests} tests ran for {name}"
-    assert failed == 0, f"{name} failed"
+    run_unit_test(runner, build_dir, test_dir, TOPLEVEL, "ras_tests", name, SEED, (TEST_MODULE_DIR,))

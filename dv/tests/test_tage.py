@@ -1,11 +1,9 @@
 """TAGE unit tests on Verilator."""
 
-import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.check_results import get_results
-from simbuild import build_once, build_root
+from simbuild import build_once, build_root, run_unit_test
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_ROOT = build_root(ROOT)
@@ -77,22 +75,4 @@ def tage_build():
 def test_tage(tage_build, name):
     runner, build_dir = tage_build
     test_dir = BUILD_DIR / "run" / name
-    # The simulator finds the test module and the model through this process's path
-    for path in (TEST_MODULE_DIR, ROOT / "dv"):
-        if str(path) not in sys.path:
-            sys.path.insert(0, str(path))
-    print(f"running {name}, seed {SEED}")
-    results = runner.test(
-        hdl_toplevel=TOPLEVEL,
-        hdl_toplevel_lang="verilog",
-        test_module="tage_tests",
-        test_filter=f"^tage_tests\\.{name}$",
-        build_dir=build_dir,
-        test_dir=test_dir,
-        results_xml=str(test_dir / "results.xml"),
-        seed=SEED,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-    )
-    tests, failed = get_results(results)
-    assert tests == 1, f"{tests} tests ran for {name}"
-    assert failed == 0, f"{name} failed"
+    run_unit_test(runner, build_dir, test_dir, TOPLEVEL, "tage_tests", name, SEED, (TEST_MODULE_DIR, ROOT / "dv"))
