@@ -179,7 +179,8 @@ failing test, so it is also CI's test run. `make test` runs the same tests
 without coverage and is not part of `make ci`. `.ci/run` installs what
 these need, ccache included, and calls `make ci`. On a clean clone with an
 empty `HOME`, `.ci/run` took 32.5 minutes on 8 cores: coverage about 16,
-formal about 4 and mutants about 15.
+formal about 4 and mutants about 15. A later run, with other simulations
+sharing the machine, took 39 minutes.
 
 The release steps run outside `make ci`. `make pnr` synthesizes the whole
 block and takes it through placement, clock tree, routing and extraction
