@@ -27,6 +27,5 @@ export PLACE_DENSITY    = 0.60
 # in M4, about three tracks apart
 export MACRO_PLACE_HALO = 10 4
 
-# Time the reset once it has been buffered, and write the sign-off figures
-export POST_RESIZE_TCL = $(DESIGN_DIR)/reset_timing.tcl
+# Write the sign-off figures
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/final_report.tcl

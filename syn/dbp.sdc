@@ -2,7 +2,6 @@
 
 # Times are in picoseconds, the unit of the ASAP7 cell libraries
 set clock_port clk_i
-set reset_port rst_ni
 set clock_period 1739
 
 # Share of the period used outside the block on each side of a port
@@ -18,13 +17,11 @@ create_clock -name $clock_port -period $clock_period [get_ports $clock_port]
 set port_clock ${clock_port}_ports
 create_clock -name $port_clock -period $clock_period
 
-# Time data pins only. The reset is timed once placement has buffered it
-# (syn/reset_timing.tcl), because its unbuffered fanout would dominate every
-# estimate before then.
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports $reset_port]]
-
-set_input_delay -max [expr {$port_share_max * $clock_period}] -clock $port_clock $data_inputs
-set_input_delay -min [expr {$port_share_min * $clock_period}] -clock $port_clock $data_inputs
+# Time every input against the port clock. The reset input clears only the
+# two flops of the reset synchronizer, so it takes the data inputs' budget.
+# The wide reset net is the synchronizer's output, timed from clk_i.
+set_input_delay -max [expr {$port_share_max * $clock_period}] -clock $port_clock [all_inputs -no_clocks]
+set_input_delay -min [expr {$port_share_min * $clock_period}] -clock $port_clock [all_inputs -no_clocks]
 set_output_delay -max [expr {$port_share_max * $clock_period}] -clock $port_clock [all_outputs]
 set_output_delay -min [expr {$port_share_min * $clock_period}] -clock $port_clock [all_outputs]
 

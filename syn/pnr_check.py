@@ -9,8 +9,13 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
+SLACK = r"(-?\d+(?:\.\d+)?(?:e-?\d+)?|none)"
+
 SIGNOFF_LINES = {
-    "slack": re.compile(r"slack (\w+) (setup|hold) (-?\d+(?:\.\d+)?(?:e-?\d+)?)$"),
+    "slack": re.compile(rf"slack (\w+) (setup|hold) {SLACK}$"),
+    "reset": re.compile(rf"reset (\w+) (setup|hold) {SLACK}$"),
+    "delays": re.compile(r"port delays (begin|end)$"),
+    "missing": re.compile(r"port delays: (.+)$"),
     "nets": re.compile(r"nets signal (\d+) unrouted (\d+)$"),
     "instances": re.compile(r"instances cells (\d+) macros (\d+)$"),
     "area": re.compile(r"area (\d+(?:\.\d+)?)$"),
@@ -32,7 +37,7 @@ def read_signoff(path):
     """Parse the figures written by the final-report hook."""
     if not path.is_file():
         fail(f"missing report {path}")
-    figures = {"slack": {}}
+    figures = {"slack": {}, "reset": {}, "delays": [], "missing": []}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line:
@@ -43,8 +48,12 @@ def read_signoff(path):
                 break
         else:
             fail(f"{path.name}:{number}: unparsed line '{line}'")
-        if kind == "slack":
-            figures["slack"][(match[1], match[2])] = float(match[3])
+        if kind in ("slack", "reset"):
+            figures[kind][(match[1], match[2])] = None if match[3] == "none" else float(match[3])
+        elif kind == "delays":
+            figures["delays"].append(match[1])
+        elif kind == "missing":
+            figures["missing"].append(match[1].strip())
         elif kind == "nets":
             figures["nets"] = int(match[1])
             figures["unrouted"] = int(match[2])
@@ -53,10 +62,13 @@ def read_signoff(path):
             figures["macros"] = int(match[2])
         else:
             figures["area"] = float(match[1])
-    for corner in CORNERS:
-        for check in CHECKS:
-            if (corner, check) not in figures["slack"]:
-                fail(f"{path.name}: no {check} slack for corner {corner}")
+    for kind in ("slack", "reset"):
+        for corner in CORNERS:
+            for check in CHECKS:
+                if (corner, check) not in figures[kind]:
+                    fail(f"{path.name}: no '{kind}' {check} line for corner {corner}")
+    if figures["delays"] != ["begin", "end"]:
+        fail(f"{path.name}: port delay list not framed by one begin and one end line")
     for key in ("nets", "cells", "area"):
         if key not in figures:
             fail(f"{path.name}: no '{key}' line")
@@ -92,17 +104,27 @@ def main():
     violations = count_drc(reports / "5_route_drc.rpt")
 
     # Print the figures, then judge them
-    for corner in CORNERS:
-        for check in CHECKS:
-            print(f"pnr-check: {corner} worst {check} slack {figures['slack'][(corner, check)]:.2f} ps")
+    for kind, label in (("slack", "worst"), ("reset", "reset input")):
+        for corner in CORNERS:
+            for check in CHECKS:
+                slack = figures[kind][(corner, check)]
+                shown = "no path" if slack is None else f"{slack:.2f} ps"
+                print(f"pnr-check: {corner} {label} {check} slack {shown}")
+    for line in figures["missing"]:
+        print(f"pnr-check: port delays: {line}")
     print(f"pnr-check: {figures['nets']} signal nets, {figures['unrouted']} unrouted")
     print(f"pnr-check: {violations} router DRC violations")
     print(f"pnr-check: {figures['cells']} cells, {figures['macros']} macros, {figures['area']:.1f} um2")
 
     errors = []
-    for (corner, check), slack in sorted(figures["slack"].items()):
-        if slack < 0:
-            errors.append(f"negative {check} slack {slack:.2f} ps at corner {corner}")
+    for kind, label in (("slack", ""), ("reset", " from the reset input")):
+        for (corner, check), slack in sorted(figures[kind].items()):
+            if slack is None:
+                errors.append(f"no {check} path{label} at corner {corner}")
+            elif slack < 0:
+                errors.append(f"negative {check} slack{label} {slack:.2f} ps at corner {corner}")
+    if figures["missing"]:
+        errors.append("ports without an input or output delay")
     if figures["unrouted"]:
         errors.append(f"{figures['unrouted']} unrouted nets")
     if violations:
