@@ -25,13 +25,18 @@ halfword index of an instruction inside its chunk (4 bits). A fetch block
 lies inside one chunk. It starts at its start PC and ends at its *end
 offset*, the offset of the first halfword of its last instruction. A 4-byte
 instruction that starts at offset 15 belongs to the chunk where it starts.
+A block that falls through from it is followed by the block at offset 0 of
+the next chunk, whose first instruction is at offset 1. That next PC is
+correct.
 
 After reset the block clears every table in an initialization sweep of 512
-cycles. During reset and the sweep, ``bpu_exu_redirect_ready_o`` and
-``bpu_rob_commit_ready_o`` are low and no fetch request or flush is valid.
-In the cycle after the sweep's last row both ready signals rise and stay
-high until the next reset. The block then waits for a redirect, which is
-the *start* and gives the first start PC (see `Redirect`_).
+cycles. The sweep starts in the first cycle out of reset, in which
+``apb_pready_o`` rises. During reset and the sweep,
+``bpu_exu_redirect_ready_o`` and ``bpu_rob_commit_ready_o`` are low and no
+fetch request or flush is valid. Both ready signals rise 512 cycles after
+the sweep starts and stay high until the next reset. The block then waits
+for a redirect, which is the *start* and gives the first start PC (see
+`Redirect`_).
 
 A reset in mid-traffic voids every queue entry and every request in flight.
 The fetch unit and the backend must drop their own state for the block when
@@ -416,16 +421,19 @@ or a return, ``c.jalr`` an indirect call or a pop-then-push).
 Fetch request
 -------------
 
-The FTQ presents its entries in order. An entry's request can be valid from
-the cycle in which its block is in prediction stage s1. A request is taken
-in a cycle in which ``bpu_ifu_req_valid_o`` and ``ifu_bpu_req_ready_i`` are
-both high. The request is not held stable while ready is low: a flush, an
-override or a redirect can withdraw it or change its payload, and the
-fetch unit takes whatever is presented in a cycle with both high.
+The FTQ presents its entries in order. The request of the oldest entry that
+fetch has not taken is valid from the cycle in which its block is in
+prediction stage s1. A request is taken in a cycle in which
+``bpu_ifu_req_valid_o`` and ``ifu_bpu_req_ready_i`` are both high. The
+request is not held stable while ready is low: a flush, an override or a
+redirect can withdraw it or change its payload, and the fetch unit takes
+whatever is presented in a cycle with both high.
 
 The first request of a block carries the micro-BTB's guess. When stage s2
-finds that the final prediction differs, the entry is rewritten and sent
-again, after a flush that names it.
+finds that the final prediction differs, the entry is rewritten, and its
+request carries the rewritten block from the cycle of the flush that names
+it. The request is valid then if fetch has taken every older entry. A
+request taken in that cycle is not voided.
 
 Fetch flush
 -----------
@@ -458,9 +466,10 @@ takes entry 0.
 Any later redirect names a live entry *X*: one that has been predicted and
 is neither committed nor flushed. A redirect names the instruction that
 mispredicted, and ``offset`` must lie between *X*'s start offset and its
-end offset. It must come at least four cycles after *X*'s first fetch
-request was taken, and never names an entry that an earlier redirect
-flushed. Its effect on *X* depends on the kind:
+end offset. It must come at least four cycles after fetch took the request
+of *X* that no later flush voided (a request presented again after an
+override starts the count again), and never names an entry that an
+earlier redirect flushed. Its effect on *X* depends on the kind:
 
 .. list-table:: Redirect kinds
    :header-rows: 1
@@ -506,15 +515,17 @@ Commit
 
 A commit is taken in a cycle in which ``rob_bpu_commit_valid_i`` and
 ``bpu_rob_commit_ready_o`` are both high, at most one per cycle. It must
-name the oldest live entry, and must come at least four cycles after the
-entry's first fetch request was taken and at least one cycle after its last
-redirect. Its contents must agree with the block as predicted or as its
-last redirect corrected it: the taken control-flow instruction is the one
-the block ends with, and ``cond_mask`` holds only branches up to it. The
-design does not check this, and a commit that disagrees leaves the return
-stack and the tables in an unspecified state. The entry is freed in the
-cycle the commit is taken, and its
-table training runs in the four-stage update pipeline that follows
+name the oldest live entry, and must come at least four cycles after fetch
+took the entry's request that no later flush voided and at least one cycle
+after its last redirect. Its contents must agree with the block as
+predicted or as its last redirect corrected it: the taken control-flow
+instruction is the one the block ends with, and ``cond_mask`` holds only
+branches up to it. The kind of the taken instruction can differ from that
+of the slot that ended the block (a BTB alias with the right target), and
+the commit still agrees. The design does not check this, and a commit that
+disagrees leaves the return stack and the tables in an unspecified state.
+The entry is freed in the cycle the commit is taken, and its table
+training runs in the four-stage update pipeline that follows
 (:doc:`prediction`). A commit that is not for the oldest live entry, or
 that comes while no entry is live, is dropped and raises an error event
 with its index.
@@ -921,9 +932,10 @@ them in simulation.
    refill beat of that line, with or without an error. A miss for that line
    that has not been taken is withdrawn by that cycle at the latest, and it
    can be withdrawn in any cycle in which the line is mid-way on the refill
-   port (beat 0 taken, the last beat not yet). The cache presents a new one
-   later if it still needs the line. Apart from this, it holds a demand miss
-   (valid and line stable) until it is taken.
+   port (beat 0 taken, the last beat not yet). In the cycle of a
+   withdrawal ``ic_bpu_miss_valid_i`` is low, and the cache presents a new
+   miss later if it still needs the line. Apart from this, it holds a
+   demand miss (valid and line stable) until it is taken.
 #. A demand miss is answered by the first refill of its line whose last
    beat carries the demand flag. The cache's refill ready does not depend on
    its own demand miss being taken.
@@ -1268,10 +1280,10 @@ copies bits 63:32 of the same counter, taken in the same cycle, into a
 shared holding register, which ``CNT_HI[n]`` reads for any *n*. Read
 ``CNT_LO`` first and then ``CNT_HI`` to get a value without tearing.
 
-An event adds its count in the cycle after it happens unless
-``CTRL.FREEZE`` is set in the cycle of the event. ``CMD.CLEAR`` written in
-cycle *W* sets every counter to zero at the end of *W*, and events of
-cycle *W* and earlier that are not yet counted are lost.
+An event of cycle *e* is included in a read whose setup phase is in cycle
+*e* + 1 or later, unless ``CTRL.FREEZE`` is set in *e*. ``CMD.CLEAR``
+written in cycle *W* sets every counter to zero at the end of *W*, and the
+events of *W* are lost.
 
 .. list-table:: Counters
    :header-rows: 1

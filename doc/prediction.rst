@@ -132,10 +132,11 @@ holding the last final prediction of that start (next PC, end offset, taken
 flag, history bits). It is searched in s0. On a miss it guesses the
 fall-through: end offset 15, not taken, next PC {*c* + 1, 0}, no history
 bits. In s3 it learns every final block, updating the entry of that start
-PC or replacing the pseudo-LRU entry. A write in s3 is seen by the s0
-search of the next cycle. The micro-BTB shapes timing only. s2 overrides
-whenever its guess differs from the final block in next PC, end offset,
-taken flag or history bits, so no guess ever reaches training.
+PC or replacing an entry of the design's choice, so a guess for a start
+that it has learned can still be the fall-through. A write in s3 is seen
+by the s0 search of the next cycle. The micro-BTB shapes timing only. s2
+overrides whenever its guess differs from the final block in next PC, end
+offset, taken flag or history bits, so no guess ever reaches training.
 
 Training
 --------
@@ -168,7 +169,9 @@ writes nothing.
 Main BTB
 ~~~~~~~~
 
-The BTB keeps in flops, beside its memories, a valid bit per way, a 3-bit
+Each way's valid bit is stored with the way in its memory, which the
+lookup reads in s0 and training writes in u3. The BTB also keeps in flops a
+copy of the valid bits, written in u2 and read only by training, a 3-bit
 tree pseudo-LRU per set, and an allocation buffer of four positions, each
 empty or holding a record of a recent allocation (set, tag, offset and
 way). A push shifts every position by one, puts the new record in the
@@ -330,7 +333,8 @@ step shifts left and brings in bit 15 XOR bit 13 XOR bit 12 XOR bit 10. It
 starts at 0xACE1. Useful counters, the alternate-use counter, the
 failed-allocation counter and the LFSR are flop-held: read in u1, written
 in u2, and forwarded, so every commit sees all earlier ones. The tables
-are written in u3, with one write per table that merges both slots.
+are written in u3, with one write per table, in which each slot's entry is
+written only when that slot updates it.
 Allocation never overwrites an entry whose useful counter is nonzero.
 
 The training meta of an entry adds, per table, the index and tag computed
@@ -542,9 +546,10 @@ into the loop checkpoint memory at s3. A redirect of entry *X* restores
 *X*'s counts in the cycle after it is taken and applies *X*'s actual
 outcomes to the entries its slots hit: for each conditional slot below the
 redirect offset the outcome is not taken, and for a conditional slot at
-the redirect offset it is the redirect's direction. Each outcome moves the
-count as in s2, comparing with the entry's loop direction at the time of
-the restore. A voided entry applies nothing.
+the redirect offset it is the redirect's direction when the redirect's kind
+is ``CfiCond``. Other kinds apply nothing at that offset. Each outcome
+moves the count as in s2, comparing with the entry's loop direction at the
+time of the restore. A voided entry applies nothing.
 
 A commit that allocates an entry sets its speculative count to zero in
 u2. When a restore or an s2 update meets such an allocation in one cycle,
@@ -617,12 +622,21 @@ below it. A position is either a queue index, naming that entry's slot, or
 a committed position, naming an entry of the committed stack. The
 speculative top of stack is a position and a count from 0 to 16.
 
-In s2 the block's final prediction applies its own operation, from its
-ending slot (the taken slot, if it is a call, return or pop-then-push):
+In s2 every block writes its entry's slot, whatever its operation,
+including a block that a redirect taken in that cycle squashes. The
+return-address slot takes the address after the block's taken slot, or
+after its slot 0 when none is taken (an empty slot 0 counts as a 4-byte
+instruction at offset 0). It also takes a link to the top before the
+block's operation, or for a pop-then-push to the position that its pop
+reaches (the top itself when the count is 0). A block with the return
+stack disabled has no operation, so its link is the top. The write takes
+effect at the end of the s2 cycle, so the block's own pop, and the block
+in s1 where it reads a slot, see the slot as it was before. The block's
+final prediction then applies its own operation, from its ending slot (the
+taken slot, if it is a call, return or pop-then-push):
 
-- Push: the block's slot takes the return address and a link to the
-  current top, the top becomes the block's queue index, and the count
-  moves up by one unless it is 16.
+- Push: the top becomes the block's queue index, and the count moves up by
+  one unless it is 16.
 - Pop: with a count of 0 nothing changes. Otherwise the top becomes the
   link of the top's slot (for a queue index) or the committed position
   below (for a committed position), and the count moves down by one.
@@ -636,14 +650,27 @@ the ``ras_underflow`` event reports when the block is written in s3.
 
 Each block's snapshot is the top and count before its own s2 update, kept
 per queue entry in flops. A redirect of entry *X* restores *X*'s snapshot
-in the cycle after it is taken, and applies *X*'s actual operation: the redirecting instruction's, if it
-is a call, return or pop-then-push, and none otherwise. A voided entry
-applies nothing.
+in the cycle after it is taken, and applies *X*'s actual operation: the
+redirecting instruction's, if it is a call, return or pop-then-push, and
+none otherwise. When that operation pushes, it writes *X*'s slot in the
+same cycle, with the return address after the redirecting instruction and
+a link to the snapshot's top, or for a pop-then-push to the position that
+its pop reaches from there. A voided entry, and an entry whose block had
+the return stack disabled, applies and writes nothing.
 
-When an entry commits, every queue-index position that names it (the top,
-the slot links and the snapshots) changes to the committed position where
-its push landed, so no queue-index position outlives its entry. A
-committed position is overwritten only by a committed push sixteen levels
+When an entry commits with a push (a committed call or pop-then-push with
+the return stack enabled), every queue-index position that names its
+index changes to the committed position where the push landed. This holds
+wherever the position is kept: the top, the links of every slot and every
+snapshot, those of free entries included. A commit without a push changes
+none. When an entry whose slot pushed commits without a push, positions
+can therefore still name it, and return predictions that read them can be
+wrong. Such a position reads the slot as the last write to that queue
+index left it, with its link changed by every committed push since.
+
+Unless an entry commits with another operation than the one it applied
+last, in s2 or at its last redirect, a committed position that a live
+position names is overwritten only by a committed push sixteen levels
 deeper, so a restore is exact.
 
 Ordering of reads and writes
@@ -687,15 +714,17 @@ comes from the design. Every compared value comes from the model.
        counters of :doc:`interface`
    * - ``ras_top``, ``ras_count``
      - Top of the speculative return stack and its count, after the
-       updates of the cycle
+       updates of the cycle. The address of a slot is read as it was
+       before the slot writes of the cycle, unless the cycle pushed the
+       top.
 
 Memories are read in s0 and written in u3. A read in cycle *r* sees every
-write of cycles before *r* and none of cycle *r*. Flop-held state is read
-by blocks in s1 (the alternate-use counter, the loop entries and the top
-of the return stack) and written by commits in u2, so a block sees every
-commit whose u2 came before its s1 cycle. The loop counts and the return
-stack take each block's final prediction in s2, and a redirect taken in
-cycle *t* restores them in *t* + 1. The s1 and s2 cycles of a block are two
+write of cycles before *r* and none of cycle *r*. Of the flop-held state
+that commits write in u2, blocks read only the alternate-use counter, the
+loop entries and the return stack, in s1, so a block sees every commit
+whose u2 came before its s1 cycle. The loop counts and the return stack
+take each block's final prediction in s2, and a redirect taken in cycle
+*t* restores them in *t* + 1. The s1 and s2 cycles of a block are two
 and one cycles before its s3 record.
 
 The fields of ``events`` that can fire for both slots of a block carry
