@@ -186,8 +186,10 @@ The release steps run outside `make ci`. `make pnr` synthesizes the whole
 block and takes it through placement, clock tree, routing and extraction
 with the stock OpenROAD-flow-scripts for ASAP7, from `syn/config.mk` and
 `syn/dbp.sdc`. `syn/pnr_check.py` then fails on a missing report or
-section, an unparsed line, an unrouted net, a router DRC violation or a
-negative setup or hold slack at either corner. `make equiv` proves the
+section, an unparsed line, an unrouted net, a router DRC violation, a
+negative setup or hold slack at either corner, a port without an input or
+output delay in the final constraints, or a corner with no setup or hold
+path from `rst_ni`. `make equiv` proves the
 routed netlist equal to the RTL, `make gate-test` runs one top-level test on
 the synthesized netlist, and `make gate-reset` starts that netlist from
 unknown values and checks its control outputs through reset.
@@ -221,10 +223,9 @@ decisions taken from them.
 ## Measured results
 
 Each figure names the make target that measured it. The targets are the
-requirement's, and a figure below its target fails its test. The layout,
-equivalence and gate-level rows were measured on the RTL of this tree,
-with the prefetcher, and `make pnr` ran as its layout and check steps after
-`make synth`.
+requirement's, and a figure below its target fails its test. The
+synthesis, layout, equivalence and gate-level rows were measured on the
+RTL and constraints of this tree.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
@@ -238,12 +239,12 @@ with the prefetcher, and `make pnr` ran as its layout and check steps after
 | Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 43.2% fewer conditional mispredictions (96.53 against 169.96 per 1,000 conditional branches) over the first 50,000 instructions of each of the 14 workloads, with the loop predictor off; the model in the same harness gives 43.9% | `make accuracy-rtl` |
 | Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
 | Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
-| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 80 ps of worst setup slack, with the input and output delays of the prefetch ports, on the path from the probe response port through the miss queue's compare stage into its request register; 235,611 cells including 130 register file macros, 42,990 of them registers, 64,214 µm² in all | `make synth` |
-| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +36.1 ps (a bit of the demand-miss line port into an entry of the miss queue), worst hold slack +51.1 ps, after extraction | `make pnr` |
-| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +311.9 ps, worst hold slack +13.4 ps | `make pnr` |
-| Routing | every net routed, no router DRC violation | 280,065 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
-| Layout size | (reported, no target) | 275,500 cells and 130 register file macros (fakeregfile_64x64), 68,035 µm² of cells and macros on a 383.6 × 383.6 µm die at 45% core utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 439 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 80 ps of worst setup slack, with input and output delays on every port, on the path from the probe response port through the miss queue's compare stage into its request register; 235,611 cells including 130 register file macros, 42,990 of them registers, 64,214 µm² in all | `make synth` |
+| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +53.3 ps (a bit of the probe response's line port into an entry of the miss queue), worst hold slack +50.8 ps, after extraction; from `rst_ni` into the reset synchronizer +928.0 ps setup and +131.0 ps hold | `make pnr` |
+| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +300.8 ps, worst hold slack +15.0 ps; from `rst_ni` +890.5 ps setup and +184.1 ps hold | `make pnr` |
+| Routing | every net routed, no router DRC violation | 280,561 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
+| Layout size | (reported, no target) | 276,042 cells and 130 register file macros (fakeregfile_64x64), 68,088 µm² of cells and macros on a 383.6 × 383.6 µm die at 45% core utilization | `make pnr` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 89 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
 | Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_prefetch.mixed_traffic` on random program 72, seed 1124, with the cache and L2 models: passed in 1,321 cycles with 0 output mismatches against the RTL run beside it, over 165 probes, 126 prefetch requests and 16 demand requests to the L2 with fills out of order, 202 refill beats and 6 invalidations, with counters 24 to 33 equal to the prefetch model under traffic and at rest (`PF_ISSUED` 126, `DEMAND_MISSES` 14, `DEMAND_LATE` 3, `STALE_DROPS` 41) | `make gate-test` |
 | Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,376), 99.9% of branches (866 of 867; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (90, 47) and `dbp_mq` (226, 103) hit; all 228 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
@@ -296,8 +297,8 @@ the instruction-cache and L2 models, and the model's own tests.
 | Gate-level test runs beside the RTL in a short case | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the netlist run is `mixed_traffic`, which needs about 1,300 cycles, rather than a long random case. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
-| Thin setup margin at the slow corner | The routed layout leaves 36.1 ps at the slow corner, on the path from the demand-miss line port through the miss queue's line compares and the keep-on-match rule into an entry's load enable (39.1 ps into the write stage before the entries had enables). The layout estimate of `make synth` leaves 80 ps. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
-| Power grid via warnings near the macros | In the release 1.2 layout the power grid step logs 108 distinct warnings that no via was inserted between M4 and M5 and 74 that vias were removed around the macros. `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
+| Thin setup margin at the slow corner | The routed layout leaves 53.3 ps at the slow corner, on the path from the probe response's line port through the miss queue's line compares into an entry's register. The layout estimate of `make synth` leaves 80 ps. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
+| Power grid via warnings near the macros | In the layout of this tree the power grid step logs 55 distinct warnings that no via was inserted between M4 and M5 and 213 that vias were removed (175 between M2 and M5). `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
 | Mutant rows are 30 control and 22 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
