@@ -41,7 +41,7 @@ when a source file or an option changes. The build keeps the design hidden
 from VPI, so the bench can only see the wrapper's ports. The other workers
 wait while the first one builds, so the build uses every core. On eight
 cores the build takes about half a minute, and ``dv/tests/test_top*.py``
-holds 211 tests. Each case runs in its own folder under
+holds 223 tests. Each case runs in its own folder under
 ``build/vtop/runs``. Set ``TOP_DEBUG=1`` to log the transfers and
 observation events of every cycle.
 
@@ -82,8 +82,9 @@ per-entry checkpoints, and the queue of predicted entries.
    * - ``LoopPredictor``
      - 32 entries, the speculative counts and a count snapshot per entry
    * - ``Ras``
-     - The committed stack, the speculative top, one return-address slot
-       and one snapshot per entry
+     - The committed stack, the speculative top, and one return-address
+       slot and one snapshot per queue index, each kept until the next
+       write to that index
    * - ``Predictor``
      - The calls below, the live entries with their training meta, and
        the redirect and commit rules
@@ -112,11 +113,23 @@ timing that the model does not know, so the bench reports them through
 ``note_override``, ``drop_redirect`` and ``drop_commit``.
 
 The scoreboard makes these calls in the order the trace gives. Within one
-cycle it runs, in this order: the restore of a redirect taken in the
+cycle it runs, in this order: ``end_cycle``, which makes the return-stack
+slot writes of the cycle before, the restore of a redirect taken in the
 cycle before, ``speculate`` for the block in s2, ``lookup`` for the block
 in s1, and the training of the commit in u2. A table flush is applied
 last, in the first cycle of its sweep, so the blocks that entered s0
-before the sweep have read every table as it was.
+before the sweep have read every table as it was. A block that is in s2
+when a redirect is taken (it fired s0 two cycles earlier and no override
+squashed it) goes through ``squash`` instead of ``speculate``, which
+writes its return-stack slot and changes nothing else.
+
+``Ras`` also keeps a list stack with a full copy per entry, and
+``cross_check`` compares the two. A position that names an entry which
+committed without a push reads a slot that no list holds, and so does a
+position reached through one. ``cross_check`` leaves the speculative
+stack out while such a position is on it and counts ``stale_position``
+instead. A return whose target comes from a position that names such an
+entry counts ``stale_read``.
 
 .. list-table::
    :header-rows: 1
@@ -358,6 +371,13 @@ branches labelled ``A`` and ``B``.
    * - ``alias``
      - Two chunks that share a BTB set and tag, so each sees the other's
        branches
+   * - ``return_alias``
+     - A call and a plain jump to one function, each at offset 0 of one of
+       two chunks that share a BTB set and tag, after four calls from a
+       chunk of its own that bring the function into the cache. The
+       jump's block is predicted from the call's way and pushes, commits
+       as a jump, and the function's return 32 blocks later reads the
+       slot of that committed entry, which ``ras_model_stale_read`` counts
    * - ``indirect``
      - Indirect jumps and calls, returns from several call sites and
        coroutine switches
@@ -1838,6 +1858,9 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``ras_wrong_path_push``, ``ras_wrong_path_undone``
      - A redirect that squashes a block that pushed, and a restore that
        changed the top or count
+   * - ``ras_squashed_s2_write``
+     - A redirect taken while a block is in s2, whose slot write the
+       model applies
    * - ``ras_checked_after_redirect``, ``ras_checked_nonempty``
      - The return-stack check of the first block after a redirect, and
        one with a non-empty stack
@@ -2244,9 +2267,9 @@ the harness and are not properties of the design.
      - ``dbp_ras`` with 4 queue entries (``QueueDepth``) and 4 stack
        entries (``Depth``), driven by the queue harness
      - As for the queue. Each block's stack operation and enable are
-       free, and a commit agrees with its block as predicted or as its
-       last redirect corrected it. A commit takes its block's enable from
-       the harness rather than from the meta memory.
+       free, and a commit applies the stack operation that its entry
+       applied last, in s2 or at its last redirect. A commit takes its
+       block's enable from the harness rather than from the meta memory.
 
 The queue harness keeps a reference queue of its own (the live entries
 in order, the start offsets and the flags of a table flush), built from
@@ -2260,7 +2283,13 @@ which its harness checks against a reference copy of those fields. It
 maps the memories to flops (``smtbmc --nomem``), because the induction
 with memories kept as arrays did not finish in four minutes.
 The four-cycle rule and a commit that agrees with its block are rules
-that :doc:`interface` sets for the backend. The proofs sample the reset
+that :doc:`interface` sets for the backend. The stack harness asks more
+than that rule, because a BTB alias with the right target lets an entry
+that pushed commit without a push. The stale positions that such a commit
+leaves are outside the stack proof, and the simulation checks
+``a_takeover_unnamed`` only until the first such commit after reset,
+because a slot read through a stale position can link to any index. The
+``return_alias`` case reaches such commits. The proofs sample the reset
 on clock edges, so they do not cover a reset that is asserted and
 released between two edges.
 
@@ -2319,7 +2348,8 @@ released between two edges.
      - The same names (``dbp_queue_checker``)
    * - When a new block takes a queue entry's return-stack slot in s2, no
        stack top, no link or snapshot of a live entry and no commit in u1
-       or u2 names that entry (review row R2)
+       or u2 names that entry, while every commit applies its entry's last
+       stack operation (review row R2)
      - ``a_takeover_unnamed``
      - The same name (``dbp_queue_checker``)
 
@@ -2481,8 +2511,9 @@ below.
 - A redirect may name an instruction whose outcome was predicted
   correctly, and it then acts like any other redirect.
 - A pop at commit or in a restore raises no ``ras_underflow`` event.
-- A block in s2 in the cycle a redirect is taken may or may not update the
-  return stack, because the restore of the next cycle replaces it.
+- A block in s2 in the cycle a redirect is taken writes its slot and
+  applies no stack operation, so ``ras_top`` shows none in that cycle. The
+  restore of the next cycle replaces the top.
 - A redirect's loop restore applies the direction of a slot at the
   redirect offset only when the redirect's kind is ``CfiCond``, as the
   history restore does.

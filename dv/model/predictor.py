@@ -271,6 +271,10 @@ class Predictor:
         observed = Observed(folds.pack(), ras_used, ras.address if ras_used else 0, loop.used, itp_folds.pack(), path)
         masked = self._masked(start_pc, enables, slots, tage_read, bim_taken, ras, btb_target)
         itp_provided = itp.hit and ending is not None and ending == indirect
+
+        # Return predicted from a position whose entry committed without a push
+        if ending is not None and slots[ending].kind in (CfiKind.RET, CfiKind.POP_PUSH) and ras_used and ras.stale:
+            self.ras.events["stale_read"] += 1
         return Lookup(
             final,
             meta,
@@ -333,6 +337,16 @@ class Predictor:
         lookup.underflow = empty and lookup.ras_op in (RasOp.POP, RasOp.POP_PUSH)
         return lookup.underflow
 
+    def end_cycle(self):
+        """The return-stack slot writes of the cycle take effect."""
+        self.ras.settle()
+
+    def squash(self, idx, lookup):
+        """Stage s2 of a block that a redirect squashes in that cycle, which
+        writes only its return-stack slot."""
+        final = lookup.final
+        self.ras.squash(idx, final.start_pc, lookup.meta.slots, final.slot_taken, lookup.meta.enables.ras)
+
     # Stage s3: the entry is written
 
     def entry(self, idx):
@@ -350,6 +364,7 @@ class Predictor:
             if lookup is None or lookup.meta is not meta:
                 raise ModelError(f"entry {idx} written with a prediction that predict() did not give")
             self.speculate(idx, lookup)
+            self.end_cycle()
         self.queue.append(Entry(idx, final, meta, final.pred.end_offset))
         self.counts["BLOCKS"] += 1
         self.counts["RAS_UNDERFLOWS"] += int(lookup.underflow)

@@ -27,6 +27,7 @@ from model.ras import (  # noqa: E402
     RasError,
     RasOp,
     RasRead,
+    RasSlot,
     RasTop,
     actual_op,
     return_address,
@@ -500,7 +501,8 @@ RAS_CHUNK = 0x2000
 
 
 class RasRun:
-    """Blocks with one call, return or pop-then-push slot each, by queue index."""
+    """Blocks with one call, return or pop-then-push slot each, by queue index,
+    one block per cycle."""
 
     def __init__(self):
         self.ras = Ras()
@@ -516,6 +518,7 @@ class RasRun:
         slot = Slot(True, offset, kind, rvc, make_pc(chunk + 0x100, 0), 0)
         read = self.ras.read()
         self.ras.update(idx, start, (slot, EMPTY_SLOT), (True, False))
+        self.ras.settle()
         self.blocks[idx] = (start, slot)
         return read
 
@@ -527,6 +530,7 @@ class RasRun:
         start = make_pc(chunk, 0)
         slot = Slot(True, 3, CfiKind.COND, False, 0, 0)
         self.ras.update(idx, start, (slot, EMPTY_SLOT), (False, False))
+        self.ras.settle()
         self.blocks[idx] = (start, slot)
         return idx
 
@@ -777,3 +781,172 @@ def test_ras_cross_check_fails_on_difference():
     run.ras.slots[1] = type(slot)(slot.address ^ 1, slot.link)
     with pytest.raises(RasError):
         run.ras.cross_check()
+
+
+
+def test_ras_every_block_writes_its_slot():
+    run = RasRun()
+    first = call_address(RAS_CHUNK)
+    run.block(CfiKind.CALL, RAS_CHUNK, idx=0)
+    top = run.ras.top.position
+    print("a plain block writes the address after its slot 0 and a link to the top")
+    run.plain(RAS_CHUNK + 1, idx=1)
+    assert run.ras.slots[1] == RasSlot(call_address(RAS_CHUNK + 1, 3), top)
+    assert run.ras.top == RasTop(top, 1)
+
+    print("a block with no slot writes the address after a 4-byte instruction at offset 0")
+    run.ras.update(2, make_pc(RAS_CHUNK + 2, 5), (EMPTY_SLOT, EMPTY_SLOT), (False, False))
+    run.ras.settle()
+    assert run.ras.slots[2] == RasSlot(make_pc(RAS_CHUNK + 2, 2), top)
+
+    print("a return links to the top before its pop, a pop-then-push to where its pop lands")
+    run.block(CfiKind.CALL, RAS_CHUNK + 3, idx=3)
+    pushed = run.ras.top.position
+    run.block(CfiKind.RET, RAS_CHUNK + 4, idx=4)
+    assert run.ras.slots[4] == RasSlot(call_address(RAS_CHUNK + 4), pushed)
+    run.block(CfiKind.POP_PUSH, RAS_CHUNK + 5, 8, idx=5)
+    assert run.ras.slots[5] == RasSlot(call_address(RAS_CHUNK + 5, 8), Position.committed(0))
+    assert run.ras.speculative_stack() == [call_address(RAS_CHUNK + 5, 8)]
+
+    print("a block with the stack disabled writes its slot and applies nothing")
+    slot = Slot(True, 4, CfiKind.CALL, False, 0, 0)
+    top = run.ras.top
+    run.ras.update(6, make_pc(RAS_CHUNK + 6, 0), (slot, EMPTY_SLOT), (True, False), enabled=False)
+    run.ras.settle()
+    assert run.ras.slots[6] == RasSlot(call_address(RAS_CHUNK + 6), top.position)
+    assert run.ras.top == top
+
+    print("a redirect of entry 1 restores the top and keeps every slot")
+    run.redirect(1, CfiKind.COND, 3)
+    assert run.ras.live == [0, 1] and run.ras.speculative_stack() == [first]
+    assert sorted(run.ras.slots) == [0, 1, 2, 3, 4, 5, 6]
+    run.ras.cross_check()
+
+
+def test_ras_commit_without_push_leaves_positions():
+    """Chunks A and B share a BTB way. A calls T at offset 0, B jumps to T
+    at offset 0, and B's block is predicted from A's way as a call."""
+    run = RasRun()
+    a_chunk, b_chunk, t_chunk = RAS_CHUNK, RAS_CHUNK + 0x40, RAS_CHUNK + 0x80
+    a_address = call_address(a_chunk, 0)
+    b_address = call_address(b_chunk, 0)
+
+    print("A calls T, T returns, and both commit")
+    run.block(CfiKind.CALL, a_chunk, 0)
+    run.commit(0)
+    assert run.block(CfiKind.RET, t_chunk, 6) == RasRead(True, a_address)
+    run.commit(1)
+    assert run.ras.top == RasTop(Position.committed(0), 0)
+
+    print("B's block pushes in s2 as a call and commits as a jump")
+    run.block(CfiKind.CALL, b_chunk, 0)
+    assert run.ras.top == RasTop(Position.queue(2), 1)
+    jump = TakenCfi(True, 0, CfiKind.JUMP, False, make_pc(t_chunk, 0))
+    assert run.commit(2, jump) == RasOp.NONE
+    assert run.ras.committed_stack() == [] and run.ras.pointer == 0
+    assert run.ras.top == RasTop(Position.queue(2), 1)
+
+    print("T's return would read B's slot after B has committed")
+    read = run.ras.read()
+    assert read == RasRead(True, b_address) and read.stale
+    run.ras.cross_check()
+    assert run.ras.events["stale_position"] == 1
+
+    print("index 2 is taken again by a block predicted as a jump, and the top reads its slot")
+    run.block(CfiKind.JUMP, t_chunk + 1, idx=2)
+    assert run.ras.slots[2] == RasSlot(call_address(t_chunk + 1), Position.queue(2))
+    assert run.ras.read() == RasRead(True, call_address(t_chunk + 1)) and run.ras.read().stale
+
+    print("T's return pops through the slot's link, which names index 2 again")
+    assert run.block(CfiKind.RET, t_chunk, 6, idx=3) == RasRead(True, call_address(t_chunk + 1))
+    assert run.ras.top == RasTop(Position.queue(2), 0)
+
+    print("a block squashed in s2 writes index 9 and leaves the top alone")
+    run.block(CfiKind.CALL, a_chunk, 0, idx=4)
+    run.ras.squash(9, make_pc(b_chunk, 0), (EMPTY_SLOT, EMPTY_SLOT), (False, False))
+    run.ras.settle()
+    assert run.ras.slots[9] == RasSlot(make_pc(b_chunk, 2), Position.queue(4))
+    assert run.ras.top == RasTop(Position.queue(4), 1) and 9 not in run.ras.live
+    with pytest.raises(RasError):
+        run.ras.squash(4, make_pc(b_chunk, 0), (EMPTY_SLOT, EMPTY_SLOT), (False, False))
+
+    print("entry 2 commits as a call and turns every position naming index 2")
+    call = TakenCfi(True, 4, CfiKind.CALL, False, make_pc(t_chunk, 0))
+    assert run.commit(2, call) == RasOp.PUSH
+    assert run.ras.pointer == 1 and run.ras.stack[1] == call_address(t_chunk + 1)
+    assert run.ras.slots[2].link == Position.committed(1)
+    assert run.ras.slots[3].link == Position.committed(1)
+    assert run.ras.checkpoints[3] == RasTop(Position.committed(1), 1)
+    assert run.ras.slots[4].link == Position.committed(1) and run.ras.slots[4].link.stale
+    assert run.ras.top == RasTop(Position.queue(4), 1)
+
+
+def test_ras_cross_check_resumes_on_empty_stack():
+    run = RasRun()
+    run.block(CfiKind.CALL, RAS_CHUNK)
+    run.commit(0)
+    run.block(CfiKind.CALL, RAS_CHUNK + 1)
+    jump = TakenCfi(True, 4, CfiKind.JUMP, False, 0)
+    run.commit(1, jump)
+    print("the top names entry 1, committed as a jump, so the list view is left out")
+    run.ras.cross_check()
+    assert run.ras.events["stale_position"] == 1
+
+    print("a corrupted committed stack still fails")
+    run.ras.stack[1] ^= 1
+    with pytest.raises(RasError):
+        run.ras.cross_check()
+    run.ras.stack[1] ^= 1
+
+    print("a return through the stale top leaves the rest of the stack out too")
+    run.block(CfiKind.RET, RAS_CHUNK + 2)
+    assert run.ras.top == RasTop(Position.committed(1), 1) and run.ras.top.position.stale
+    run.ras.cross_check()
+    assert run.ras.events["stale_position"] == 3
+
+    print("once the stack is empty the list view is compared again")
+    run.block(CfiKind.RET, RAS_CHUNK + 3)
+    run.block(CfiKind.CALL, RAS_CHUNK + 4)
+    run.ras.cross_check()
+    assert run.ras.events["stale_position"] == 3
+    slot = run.ras.slots[4]
+    run.ras.slots[4] = RasSlot(slot.address ^ 1, slot.link)
+    with pytest.raises(RasError):
+        run.ras.cross_check()
+
+
+def stale_top_run():
+    """A call commits, then a second call commits as a jump and leaves the top naming index 1."""
+    run = RasRun()
+    run.block(CfiKind.CALL, RAS_CHUNK)
+    run.commit(0)
+    run.block(CfiKind.CALL, RAS_CHUNK + 1)
+    run.commit(1, TakenCfi(True, 4, CfiKind.JUMP, False, 0))
+    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 1)) and run.ras.read().stale
+    assert run.ras.top == RasTop(Position.queue(1), 2)
+    return run
+
+
+def test_ras_slot_write_takes_effect_at_end_of_cycle():
+    run = stale_top_run()
+    print("a plain block at index 1 in s2: the s1 read of that cycle sees the old slot")
+    slot = Slot(True, 3, CfiKind.COND, False, 0, 0)
+    run.ras.update(1, make_pc(RAS_CHUNK + 2, 0), (slot, EMPTY_SLOT), (False, False))
+    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 1))
+    assert run.ras.speculative_stack()[-1] == call_address(RAS_CHUNK + 2, 3)
+    run.ras.settle()
+    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 2, 3))
+
+    print("a push is read in its own cycle")
+    call = Slot(True, 6, CfiKind.CALL, False, 0, 0)
+    run.ras.update(2, make_pc(RAS_CHUNK + 3, 0), (call, EMPTY_SLOT), (True, False))
+    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 3, 6))
+    assert not run.ras.read().stale
+
+    run = stale_top_run()
+    print("a return at index 1 pops through the slot as it was before its own write")
+    ret = Slot(True, 6, CfiKind.RET, False, 0, 0)
+    run.ras.update(1, make_pc(RAS_CHUNK + 4, 0), (ret, EMPTY_SLOT), (True, False))
+    assert run.ras.top == RasTop(Position.committed(1), 1)
+    assert run.ras.pending[1] == RasSlot(call_address(RAS_CHUNK + 4, 6), Position.queue(1))
+    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK))

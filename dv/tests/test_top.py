@@ -107,6 +107,7 @@ CASES = [
         ["ras_return_after_icall", "redirect_kind_icall", "ras_wrong_path_push", "ras_checked_nonempty"],
     ),
     ("directed", "itp_dispatch", 8000, 218, [], ["itp_provided_ijump", "itp_provider_t5"]),
+    ("directed", "return_alias", 6000, 219, [], ["ras_model_stale_read", "redirect_kind_ret"]),
     ("illegal", "random:21", 15000, 301, [], []),
     ("queue_full", "tight_loop", 10000, 302, [], ["redirect_waits_for_commit"]),
     ("queue_full", "random:22", 15000, 306, [], []),

@@ -430,6 +430,33 @@ def test_return_takes_top_of_stack():
     print("a return takes the pushed address, then the BTB target once the stack is empty")
 
 
+def test_return_reads_slot_of_aliased_jump():
+    """B's jump to T shares A's BTB way, which holds A's call to T."""
+    model = Predictor()
+    a_start = START
+    b_start = make_pc(CHUNK ^ (1 << 25) ^ (1 << 9), 0)
+    callee = make_pc(CHUNK + 8, 0)
+    assert (btb_set(b_start), btb_tag(b_start)) == (btb_set(a_start), btb_tag(a_start))
+    put(model, 0, CfiKind.CALL, way=0, target=callee, pc=a_start)
+    put(model, 2, CfiKind.RET, way=0, target=0xABC, pc=callee)
+
+    final, meta = model.predict(b_start)
+    assert final.pred.next_pc == callee and final.slot_kind[0] == CfiKind.CALL
+    model.write_final(0, final, meta)
+    assert model.ras.count == 1
+    writes = model.commit(Commit(0, 0, TakenCfi(True, 0, CfiKind.JUMP, False, callee)))
+    for write in writes:
+        model.apply(write)
+    assert model.btb.lookup(a_start).slots[0].kind == CfiKind.JUMP
+    assert model.ras.committed_stack() == [] and model.ras.count == 1
+    print("B's block pushed as a call and committed as a jump, so the top still names its entry")
+
+    final, meta = model.predict(callee)
+    assert final.pred.next_pc == make_pc(CHUNK ^ (1 << 25) ^ (1 << 9), 0) + 2
+    assert model.ras.events["stale_read"] == 1
+    print("T's return predicts the address after B's jump")
+
+
 def test_redirect_restores_history_and_stack():
     model = Predictor()
     put(model, 3, CfiKind.COND, way=0, target=0x5000)

@@ -572,6 +572,9 @@ class Bench:
         self._count_redirect_enables(seq, start_bpu)
         if self.sweeping:
             self.cover["flush_redirect_in_sweep"] += 1
+        squashed = self._block_at(cycle - 2)
+        if squashed is not None:
+            self.scoreboard.squash_s2(cycle, squashed)
         effect = self.scoreboard.redirect(cycle, redirect)
         if effect.voids != plan.voids:
             self.fail(cycle, "bench and model disagree on whether the redirect voids its entry")

@@ -5,7 +5,7 @@ from collections import Counter, deque
 from model import FTQ_IDX_MASK, BimWrite, BtbWrite, CfiKind, ModelError, Predictor, bim_row, btb_set
 from model.history import TAGE_HIST_LENGTHS, Folds
 from model.itp import INDIRECT_KINDS, LONGEST, NO_TABLE, ItpWrite, indirect_slot, trains as itp_trains
-from model.ras import RAS_DEPTH, RasOp, return_address
+from model.ras import RAS_DEPTH, RasOp, pushes, return_address
 from model.tage import BASE, TageWrite
 
 # Blocks between a call and its return that count as far apart
@@ -78,6 +78,7 @@ class Scoreboard:
     # Cycle order
 
     def begin_cycle(self, cycle):
+        self.model.end_cycle()
         while self.restores and self.restores[0][0] <= cycle:
             _, restore = self.restores.popleft()
             self._restore(restore)
@@ -103,6 +104,13 @@ class Scoreboard:
         self.model.speculate(block.seq & FTQ_IDX_MASK, lookup)
         if lookup.ras_op == RasOp.PUSH and count == RAS_DEPTH:
             self.cover["ras_overflow"] += 1
+
+    def squash_s2(self, cycle, block):
+        """The block in s2 when a redirect is taken still writes its return-stack slot."""
+        if block.lookup is None:
+            raise Mismatch(f"cycle {cycle}: block in s2 that the model did not see in s1")
+        self.model.squash(block.seq & FTQ_IDX_MASK, block.lookup)
+        self.cover["ras_squashed_s2_write"] += 1
 
     # Stage s1: every read of the block, memories as they were in s0
 
@@ -311,7 +319,7 @@ class Scoreboard:
         if redirect.idx in ras.live:
             younger = ras.live[ras.live.index(redirect.idx) + 1:]
             for idx in younger:
-                if idx in ras.slots:
+                if pushes(ras.ops.get(idx, RasOp.NONE)):
                     self.cover["ras_wrong_path_push"] += 1
                     break
         return effect
