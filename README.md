@@ -265,11 +265,12 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 453 tests. Every top-level test runs with models of the
+`make test` runs 460 tests. Every top-level test runs with models of the
 instruction cache and the L2, and in all but five of them fetch waits for
 its own misses. The tests are the top level against the reference model
-(44 cases, directed and random on fixed seeds, with backpressure, illegal
-indices, a full queue, back-to-back redirects, reset in mid-traffic, a
+(45 cases, directed and random on fixed seeds, with backpressure, illegal
+indices, a full queue, a BTB alias that commits a predicted call as a
+jump, back-to-back redirects, reset in mid-traffic, a
 random initial state, enable changes and table flushes under traffic), the
 indirect target predictor's cases (one for each review finding I1 to I5,
 enable changes under traffic and a useful-bit reset in a burst of
@@ -291,6 +292,8 @@ the instruction-cache and L2 models, and the model's own tests.
 | A demand miss for a line already in the queue waits while no entry is free | The demand port's ready is formed from registers, so it cannot compare the line in its own cycle, and it is low whenever the budget has no free entry. Such a miss is taken, and merges, once an entry frees. |
 | A demand miss can starve under very frequent invalidations | Each invalidation marks an issued demand entry stale, including one whose request still waits in the request register, and the entry is requested again only after its stale line has drained. When invalidations come closer together than a demand round trip (the L2 taking the request, its latency and the refill port), the same miss can be sent again and again without being answered. A soak run with an invalidation every five cycles or so and a slow L2 held one miss for over 3,000 cycles, with the design and the model in step every cycle. The specification gives no forward-progress bound for that case, and `fence.i` does not come that often. |
 | A demand miss can wait three cycles for probe responses | Room for probes is cut in the cycle after a demand miss waited, so a probe can still be taken in the miss's first cycle and a third response can follow, one more than `ProbeLatency`. |
+| A BTB alias leaves the return stack off the correct path | A commit agrees with its block by position, so a plain jump predicted from another chunk's call way, with the right target, commits as a jump and no redirect comes. Its block pushed in s2 and its commit pushes nothing, so the speculative stack keeps one entry too many, and positions that name the freed entry read whatever the next block at its queue index writes there. Return predictions that read them can be wrong until they are popped or a later commit with a push at that queue index turns them into committed positions, and a restore in that time gives back a stack that differs from the correct path's. The specification states the rule (`doc/prediction.rst`, Return address stack), the model follows it and `directed-return_alias-219` compares it with the RTL. No random or directed case besides that one reaches such a commit. |
+| Return-stack ownership is not checked after a BTB alias | The stack proof assumes that every commit applies the stack operation its entry applied last, and the simulation assertion `a_takeover_unnamed` stops checking after the first commit without a push of an entry that pushed, because a slot read through a stale position can link to any index from then on. |
 | Mutant M052 is waived | The fault writes the wide-end bit as 1 when s1 writes an entry. s2 or a redirect rewrites the bit before the entry can enter the scan window, and the scan reads no entry outside the window, so no port sees the fault. |
 | A scan pointer clamped one cycle late is seen only by the unit testbench | A fault that moves the prefetch pointer to the final pointer, instead of the window's end, when fetch has run ahead of the final pointer delays the scan by one cycle. The prefetch scan's unit testbench catches it (the checker's window and pointer-step assertions), but the top-level cases never reach that pointer state, so no top-level check sees it. It is not a mutant row. |
 | Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
