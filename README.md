@@ -75,7 +75,9 @@ corners, and the routed netlist is proved equal to the RTL.
 - Loop predictor of 32 entries that overrides TAGE for fixed trip counts,
   with checkpointed speculative counts.
 - Return address stack of 16 committed entries with drop-oldest overflow
-  and one speculative slot per queue entry, restored exactly.
+  and one speculative slot per queue entry, restored exactly while every
+  block commits with the stack operation that it predicted (a BTB alias
+  can break this, see the known issues).
 - Fetch target queue of 64 entries with a four-stage commit update
   pipeline.
 - Fetch-directed instruction prefetcher that walks the final queue entries
