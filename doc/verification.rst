@@ -2112,11 +2112,10 @@ that its line must still hold and the reason that no test can reach it.
 An excluded point that a test reaches fails the target.
 
 The last full run, on the complete design with the prefetcher, printed
-the figures below. All 448 tests passed, and all 228 cover points were
+the figures below. All 460 tests passed, and all 229 cover points were
 hit. The four exclusions are the two checkpoint-offset functions of
-``dbp_pkg``, which only elaboration evaluates. The run took 30 minutes
-on eight cores when it had to build the simulators, and 6 minutes when
-it could reuse them.
+``dbp_pkg``, which only elaboration evaluates. In a clean clone on eight
+cores its tests took 351 s after the simulators were built.
 
 .. list-table::
    :header-rows: 1
