@@ -245,7 +245,7 @@ RTL and constraints of this tree.
 | Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +300.8 ps, worst hold slack +15.0 ps; from `rst_ni` +890.5 ps setup and +184.1 ps hold | `make pnr` |
 | Routing | every net routed, no router DRC violation | 280,561 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
 | Layout size | (reported, no target) | 276,042 cells and 130 register file macros (fakeregfile_64x64), 68,088 µm² of cells and macros on a 383.6 × 383.6 µm die at 45% core utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 89 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 109 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
 | Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_prefetch.mixed_traffic` on random program 72, seed 1124, with the cache and L2 models: passed in 1,321 cycles with 0 output mismatches against the RTL run beside it, over 165 probes, 126 prefetch requests and 16 demand requests to the L2 with fills out of order, 202 refill beats and 6 invalidations, with counters 24 to 33 equal to the prefetch model under traffic and at rest (`PF_ISSUED` 126, `DEMAND_MISSES` 14, `DEMAND_LATE` 3, `STALE_DROPS` 41) | `make gate-test` |
 | Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,376), 99.9% of branches (866 of 867; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (90, 47) and `dbp_mq` (226, 103) hit; all 229 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
