@@ -1418,8 +1418,9 @@ Requests that meet
      - The flush voids earlier requests only.
    * - Two commits of one table row in consecutive cycles
      - Each commit sees every earlier commit's flop-held state. Memory
-       counters are trained from the values read at prediction, so the
-       later commit's write wins.
+       counters are trained from the values read at prediction, so where
+       both commits write the same counter or entry, the later commit's
+       write wins. What only the earlier commit writes is kept.
    * - The first cycle after the sweep
      - Both ready signals are high, and a redirect in that cycle is taken
        as the start.
