@@ -78,10 +78,12 @@ module dbp_ftq
 
   // Fields that a redirect or s2 can rewrite
   typedef struct packed {
-    offset_t end_offset;
-    logic    taken;
-    logic    end_wide;
-    pc_t     next_pc;
+    offset_t   end_offset;
+    logic      taken;
+    cfi_kind_e kind;
+    logic      rvc;
+    logic      end_wide;
+    pc_t       next_pc;
   } block_end_t;
 
   // Live-entry limits for s0
@@ -276,6 +278,10 @@ module dbp_ftq
     redirect_block_end.taken      = (exu_bpu_redirect_i.kind != CfiNone) & exu_bpu_redirect_i.taken;
     redirect_block_end.end_wide   = redirect_block_end.taken & ~exu_bpu_redirect_i.rvc;
     redirect_block_end.next_pc    = exu_bpu_redirect_i.target;
+    if (redirect_block_end.taken) begin
+      redirect_block_end.kind = exu_bpu_redirect_i.kind;
+      redirect_block_end.rvc  = exu_bpu_redirect_i.rvc;
+    end
     if (redirect_replay) begin
       redirect_block_end.end_offset = exu_bpu_redirect_i.offset - offset_t'(1);
     end
@@ -329,11 +335,15 @@ module dbp_ftq
 
   assign block_end_s1.end_offset = pred_ftq_s1_i.pred.end_offset;
   assign block_end_s1.taken = pred_ftq_s1_i.pred.taken;
+  assign block_end_s1.kind = pred_ftq_s1_i.pred.kind;
+  assign block_end_s1.rvc = pred_ftq_s1_i.pred.rvc;
   assign block_end_s1.end_wide = 1'b0;
   assign block_end_s1.next_pc = pred_ftq_s1_i.pred.next_pc;
 
   assign block_end_s2.end_offset = pred_ftq_s2_i.pred.end_offset;
   assign block_end_s2.taken = pred_ftq_s2_i.pred.taken;
+  assign block_end_s2.kind = pred_ftq_s2_i.pred.kind;
+  assign block_end_s2.rvc = pred_ftq_s2_i.pred.rvc;
   assign block_end_s2.end_wide = pred_ftq_s2_i.end_wide;
   assign block_end_s2.next_pc = pred_ftq_s2_i.pred.next_pc;
 
@@ -407,11 +417,15 @@ module dbp_ftq
       bpu_ifu_req_o.start_pc   = pred_ftq_s1_i.start_pc;
       bpu_ifu_req_o.end_offset = block_end_s1.end_offset;
       bpu_ifu_req_o.taken      = block_end_s1.taken;
+      bpu_ifu_req_o.kind       = block_end_s1.kind;
+      bpu_ifu_req_o.rvc        = block_end_s1.rvc;
       bpu_ifu_req_o.next_pc    = block_end_s1.next_pc;
     end else begin
       bpu_ifu_req_o.start_pc   = start_pc_q[fetch_idx];
       bpu_ifu_req_o.end_offset = block_end_q[fetch_idx].end_offset;
       bpu_ifu_req_o.taken      = block_end_q[fetch_idx].taken;
+      bpu_ifu_req_o.kind       = block_end_q[fetch_idx].kind;
+      bpu_ifu_req_o.rvc        = block_end_q[fetch_idx].rvc;
       bpu_ifu_req_o.next_pc    = block_end_q[fetch_idx].next_pc;
     end
   end

@@ -344,6 +344,8 @@ package dbp_pkg;
     pc_t next_pc;
     offset_t end_offset;
     logic taken;
+    cfi_kind_e kind;
+    logic rvc;
     hist_bits_t hist;
   } block_pred_t;
 
@@ -353,6 +355,8 @@ package dbp_pkg;
     pc_t start_pc;
     offset_t end_offset;
     logic taken;
+    cfi_kind_e kind;
+    logic rvc;
     pc_t next_pc;
   } fetch_req_t;
 

@@ -411,11 +411,15 @@ module dbp_pred
     slot_end_s2[0].next_pc    = slot_target_s2_q[0];
     slot_end_s2[0].end_offset = slot_s2_q[0].offset;
     slot_end_s2[0].taken      = 1'b1;
+    slot_end_s2[0].kind       = slot_s2_q[0].kind;
+    slot_end_s2[0].rvc        = slot_s2_q[0].rvc;
     slot_end_s2[0].hist       = block_hist(slot_cond_s2, 2'b01, 2'b01);
 
     slot_end_s2[1].next_pc    = slot_target_s2_q[1];
     slot_end_s2[1].end_offset = slot_s2_q[1].offset;
     slot_end_s2[1].taken      = 1'b1;
+    slot_end_s2[1].kind       = slot_s2_q[1].kind;
+    slot_end_s2[1].rvc        = slot_s2_q[1].rvc;
     slot_end_s2[1].hist       = block_hist(slot_cond_s2, 2'b11, 2'b10);
 
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -441,11 +445,15 @@ module dbp_pred
     end_pred_s2[EndCut].next_pc      = push_pc_s2_q[1];
     end_pred_s2[EndCut].end_offset   = slot_s2_q[1].offset;
     end_pred_s2[EndCut].taken        = 1'b0;
+    end_pred_s2[EndCut].kind         = CfiNone;
+    end_pred_s2[EndCut].rvc          = 1'b0;
     end_pred_s2[EndCut].hist         = block_hist(slot_cond_s2, 2'b11, 2'b00);
 
     end_pred_s2[EndChunk].next_pc    = fallthrough_pc_s2_q;
     end_pred_s2[EndChunk].end_offset = offset_t'(LastOffset);
     end_pred_s2[EndChunk].taken      = 1'b0;
+    end_pred_s2[EndChunk].kind       = CfiNone;
+    end_pred_s2[EndChunk].rvc        = 1'b0;
     end_pred_s2[EndChunk].hist       = block_hist(slot_cond_s2, 2'b11, 2'b00);
   end
 

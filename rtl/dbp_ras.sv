@@ -321,7 +321,7 @@ module dbp_ras
 
   // Step the s2 block's operation from the current top. A redirect in the same cycle squashes
   // the block, which keeps the top, but its slot and snapshot are still written to keep the
-  // redirect off the write enables. The entry is freed, and only a stale position can read it.
+  // redirect off the write enables. The entry is freed, and rewritten before anything reads it.
   assign s2_idx = queue_idx_t'(pred_ras_s2_idx_i);
   assign s2_write = pred_ras_s2_valid_i && !restore_valid_q;
   assign s2_apply = s2_write && !ftq_ras_restore_i.valid;
@@ -382,7 +382,7 @@ module dbp_ras
     logic snap_settles;
 
     // The s2 block writes its slot whatever its operation, to keep the late operation off the
-    // write enables. A stale position, left by a commit without a push, can read such a write.
+    // write enables. No position names a newly reserved entry, so an unused write is never read.
     assign slot_push_en[entry] = restore_valid_q ?
         (restore_step.push && (restore_idx_q == queue_idx_t'(entry))) :
         (s2_write && (s2_idx == queue_idx_t'(entry)));

@@ -101,7 +101,10 @@ module dbp_ftq_checker
 
   logic taken_q[FtqDepth];
   logic end_wide_q[FtqDepth];
+  cfi_kind_e kind_q[FtqDepth];
+  logic rvc_q[FtqDepth];
   logic redirect_taken;
+  logic req_bypass;
   ftq_ptr_t final_ptr;
   ftq_ptr_t final_count;
   ftq_ptr_t scan_window;
@@ -226,23 +229,32 @@ module dbp_ftq_checker
     end
   end
 
-  // Record the block end flags that the scan reads
+  // Record the block end flags that the scan and the fetch request read
   assign redirect_taken = exu_bpu_redirect_i.kind != CfiNone && exu_bpu_redirect_i.taken;
 
   always_ff @(posedge clk_i) begin
     if (pred_ftq_s1_i.valid) begin
       taken_q[pred_ftq_s1_i.idx]    <= pred_ftq_s1_i.pred.taken;
       end_wide_q[pred_ftq_s1_i.idx] <= 1'b0;
+      kind_q[pred_ftq_s1_i.idx]     <= pred_ftq_s1_i.pred.kind;
+      rvc_q[pred_ftq_s1_i.idx]      <= pred_ftq_s1_i.pred.rvc;
     end
     if (pred_ftq_s2_i.valid) begin
       taken_q[pred_ftq_s2_i.idx]    <= pred_ftq_s2_i.pred.taken;
       end_wide_q[pred_ftq_s2_i.idx] <= pred_ftq_s2_i.end_wide;
+      kind_q[pred_ftq_s2_i.idx]     <= pred_ftq_s2_i.pred.kind;
+      rvc_q[pred_ftq_s2_i.idx]      <= pred_ftq_s2_i.pred.rvc;
     end
     if (restart && started_q) begin
       taken_q[exu_bpu_redirect_i.idx]    <= redirect_taken;
       end_wide_q[exu_bpu_redirect_i.idx] <= redirect_taken && !exu_bpu_redirect_i.rvc;
+      kind_q[exu_bpu_redirect_i.idx]     <= redirect_taken ? exu_bpu_redirect_i.kind : CfiNone;
+      rvc_q[exu_bpu_redirect_i.idx]      <= redirect_taken && exu_bpu_redirect_i.rvc;
     end
   end
+
+  // A request of the block in s1 bypasses the entry
+  assign req_bypass = pred_ftq_s1_i.valid && pred_ftq_s1_i.idx == bpu_ifu_req_o.idx;
 
   // Entries that the scan may read
   assign final_ptr = ftq_pf_ptrs_o.final_ptr;
@@ -425,11 +437,25 @@ module dbp_ftq_checker
         || (pred_ftq_s1_i.valid && pred_ftq_s1_i.idx == bpu_ifu_req_o.idx));
 
   a_req_bypass: assert property (
-    bpu_ifu_req_valid_o && pred_ftq_s1_i.valid && pred_ftq_s1_i.idx == bpu_ifu_req_o.idx
+    bpu_ifu_req_valid_o && req_bypass
     |-> bpu_ifu_req_o.start_pc == pred_ftq_s1_i.start_pc
         && bpu_ifu_req_o.end_offset == pred_ftq_s1_i.pred.end_offset
         && bpu_ifu_req_o.taken == pred_ftq_s1_i.pred.taken
+        && bpu_ifu_req_o.kind == pred_ftq_s1_i.pred.kind
+        && bpu_ifu_req_o.rvc == pred_ftq_s1_i.pred.rvc
         && bpu_ifu_req_o.next_pc == pred_ftq_s1_i.pred.next_pc);
+
+  a_req_block_end: assert property (
+    bpu_ifu_req_valid_o && written_q[bpu_ifu_req_o.idx] && !req_bypass
+    |-> bpu_ifu_req_o.end_offset == end_offset_q[bpu_ifu_req_o.idx]
+        && bpu_ifu_req_o.taken == taken_q[bpu_ifu_req_o.idx]
+        && bpu_ifu_req_o.kind == kind_q[bpu_ifu_req_o.idx]
+        && bpu_ifu_req_o.rvc == rvc_q[bpu_ifu_req_o.idx]);
+
+  // A request in a restart or override cycle can carry a squashed s1 block, and the flush voids it
+  a_req_not_taken: assert property (
+    bpu_ifu_req_valid_o && !restart && !override && !bpu_ifu_req_o.taken
+    |-> bpu_ifu_req_o.kind == CfiNone && !bpu_ifu_req_o.rvc);
 
   a_req_start_offset: assert property (
     bpu_ifu_req_valid_o && written_q[bpu_ifu_req_o.idx]

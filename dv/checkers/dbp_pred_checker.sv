@@ -142,11 +142,15 @@ module dbp_pred_checker
       expect_pred_s2.next_pc = expect_target_s2[0];
       expect_pred_s2.end_offset = slot_s2_i[0].offset;
       expect_pred_s2.taken = 1'b1;
+      expect_pred_s2.kind = slot_s2_i[0].kind;
+      expect_pred_s2.rvc = slot_s2_i[0].rvc;
     end else if (slot_taken_s2_i[1]) begin
       ends_at_s2[1] = 1'b1;
       expect_pred_s2.next_pc = expect_target_s2[1];
       expect_pred_s2.end_offset = slot_s2_i[1].offset;
       expect_pred_s2.taken = 1'b1;
+      expect_pred_s2.kind = slot_s2_i[1].kind;
+      expect_pred_s2.rvc = slot_s2_i[1].rvc;
     end else if (third_s2_i) begin
       expect_pred_s2.next_pc = {start_pc_s2_i[PcWidth-1:OffsetWidth], slot_s2_i[1].offset}
                                + (slot_s2_i[1].rvc ? pc_t'(1) : pc_t'(2));
@@ -381,7 +385,8 @@ module dbp_pred_checker
   assert property (fire_s0_i && !en_i.ubtb
                    |-> guess_s0_i.next_pc == next_chunk_pc(pc_s0_i)
                        && guess_s0_i.end_offset == offset_t'(LastOffset)
-                       && !guess_s0_i.taken && guess_s0_i.hist == '0)
+                       && !guess_s0_i.taken && guess_s0_i.kind == CfiNone && !guess_s0_i.rvc
+                       && guess_s0_i.hist == '0)
   else $error("micro-BTB guess used while the micro-BTB is off");
 
   a_ubtb_train :

@@ -29,16 +29,11 @@ module dbp_queue_checker
     // Return stack
     input logic                                   s2_write_i,
     input ftq_idx_t                               s2_idx_i,
-    input logic                                   s2_push_i,
-    input logic                                   restore_valid_i,
-    input ftq_idx_t                               restore_idx_i,
-    input logic                                   restore_push_i,
     input logic     [PosWidth-1:0]                top_i,
     input logic     [FtqDepth-1:0][ PosWidth-1:0] link_i,
     input logic     [FtqDepth-1:0][SnapWidth-1:0] snap_i,
     input logic                                   u2_valid_i,
-    input ftq_idx_t                               u2_idx_i,
-    input logic                                   u2_push_i
+    input ftq_idx_t                               u2_idx_i
 );
 
   typedef logic [FtqDepth-1:0] entry_mask_t;
@@ -56,8 +51,6 @@ module dbp_queue_checker
   entry_mask_t written_q;
   entry_mask_t holder;
   entry_mask_t named;
-  entry_mask_t pushed_q;
-  logic alias_q;
   logic stalled;
   logic commit_frees;
 
@@ -94,32 +87,6 @@ module dbp_queue_checker
   end
 
   assign holder = written_q & live;
-
-  // Track the entries whose last stack operation pushed
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pushed_q <= '0;
-    end else begin
-      if (s2_write_i) begin
-        pushed_q[s2_idx_i] <= s2_push_i;
-      end
-      if (restore_valid_i) begin
-        pushed_q[restore_idx_i] <= restore_push_i;
-      end
-    end
-  end
-
-  // Note a commit without a push of an entry that pushed, as a BTB alias
-  // allows. The positions that named the entry stay, and a slot that they
-  // read can link to any index from then on, so ownership is checked only
-  // until the first such commit after reset.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alias_q <= 1'b0;
-    end else if (u2_valid_i && !u2_push_i && pushed_q[u2_idx_i]) begin
-      alias_q <= 1'b1;
-    end
-  end
 
   // Entries named by the top, by the links and snapshots of holders, and by
   // the commits in u1 and u2
@@ -185,7 +152,7 @@ module dbp_queue_checker
 
   // Ownership
 
-  a_takeover_unnamed: assert property (s2_write_i && !alias_q |-> !named[s2_idx_i])
+  a_takeover_unnamed: assert property (s2_write_i |-> !named[s2_idx_i])
   else $error("entry %0d taken by a new block while a position or commit still names it",
               s2_idx_i);
 
@@ -204,33 +171,28 @@ module dbp_queue_checker
 endmodule
 
 bind dbp_top dbp_queue_checker u_queue_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .sweep_busy_i   (sweep_busy),
-    .restart_i      (ftq_pred_restart.valid),
-    .started_i      (u_ftq.started_q),
-    .valid_s0_i     (u_pred.valid_s0_q),
-    .fire_s0_i      (pred_ftq_s0_fire),
-    .reserve_idx_i  (ftq_pred_idx),
-    .override_i     (pred_ftq_s2.valid & pred_ftq_s2.mismatch),
-    .commit_ok_i    (u_ftq.commit_legal_u0),
-    .req_valid_i    (bpu_ifu_req_valid_o),
-    .req_idx_i      (bpu_ifu_req_o.idx),
-    .bpu_ptr_i      (u_ftq.bpu_ptr_q),
-    .commit_ptr_i   (u_ftq.commit_ptr_q),
-    .first_s0_i     (u_pred.first_s0_q),
-    .u1_valid_i     (ftq_upd_u1.valid),
-    .u1_idx_i       (ftq_upd_u1.idx),
-    .s2_write_i     (u_ras.s2_write),
-    .s2_idx_i       (pred_ras_s2_idx),
-    .s2_push_i      (u_ras.s2_step.push),
-    .restore_valid_i(u_ras.restore_valid_q),
-    .restore_idx_i  (u_ras.restore_idx_q),
-    .restore_push_i (u_ras.restore_step.push),
-    .top_i          (u_ras.spec_top_q),
-    .link_i         (u_ras.slot_link),
-    .snap_i         (u_ras.slot_snap_q),
-    .u2_valid_i     (u_ras.upd_valid_u2_q),
-    .u2_idx_i       (u_ras.upd_idx_u2_q),
-    .u2_push_i      (u_ras.commit_push)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .sweep_busy_i (sweep_busy),
+    .restart_i    (ftq_pred_restart.valid),
+    .started_i    (u_ftq.started_q),
+    .valid_s0_i   (u_pred.valid_s0_q),
+    .fire_s0_i    (pred_ftq_s0_fire),
+    .reserve_idx_i(ftq_pred_idx),
+    .override_i   (pred_ftq_s2.valid & pred_ftq_s2.mismatch),
+    .commit_ok_i  (u_ftq.commit_legal_u0),
+    .req_valid_i  (bpu_ifu_req_valid_o),
+    .req_idx_i    (bpu_ifu_req_o.idx),
+    .bpu_ptr_i    (u_ftq.bpu_ptr_q),
+    .commit_ptr_i (u_ftq.commit_ptr_q),
+    .first_s0_i   (u_pred.first_s0_q),
+    .u1_valid_i   (ftq_upd_u1.valid),
+    .u1_idx_i     (ftq_upd_u1.idx),
+    .s2_write_i   (u_ras.s2_write),
+    .s2_idx_i     (pred_ras_s2_idx),
+    .top_i        (u_ras.spec_top_q),
+    .link_i       (u_ras.slot_link),
+    .snap_i       (u_ras.slot_snap_q),
+    .u2_valid_i   (u_ras.upd_valid_u2_q),
+    .u2_idx_i     (u_ras.upd_idx_u2_q)
 );

@@ -149,7 +149,6 @@ module dbp_ras_checker
   logic settled_q;
   ftq_idx_t settled_idx_q;
   logic top_out_q;
-  logic top_rewritten;
   pc_t top_out_addr_q;
 
   assign in_reset = !rst_ni;
@@ -260,11 +259,6 @@ module dbp_ras_checker
     end
   end
 
-  // An s2 write that does not push shows in the observed top from the next
-  // cycle on, when a stale position names the written slot
-  assign top_rewritten = expect_next.top.slot && !expect_push && pred_ras_s2_valid_i &&
-                         !restore_valid_q && expect_next.top.idx == pred_ras_s2_idx_i;
-
   // Recompute the committed pointer and count
   always_comb begin
     expect_ptr = commit_ptr_q;
@@ -330,7 +324,7 @@ module dbp_ras_checker
       commit_addr_q         <= upd_addr_u2_q;
       settled_q             <= converting;
       settled_idx_q         <= upd_idx_u2_q;
-      top_out_q             <= ras_count_o != '0 && !top_rewritten;
+      top_out_q             <= ras_count_o != '0;
       top_out_addr_q        <= ras_top_o;
     end
   end
@@ -401,11 +395,6 @@ module dbp_ras_checker
   a_top_out :
   assert property (top_out_q |-> top_read == top_out_addr_q)
   else $error("observed top differs from the top read a cycle later");
-
-  a_top_out_rewritten :
-  assert property (top_rewritten && ras_count_o != '0 |->
-                   ras_top_o == slot_addr_q[expect_next.top.idx])
-  else $error("observed top is not the slot as it was before its write");
 
   a_top_out_empty :
   assert property (ras_count_o == '0 |-> ras_top_o == '0)

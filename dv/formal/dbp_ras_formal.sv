@@ -138,7 +138,8 @@ module dbp_ras_formal
 
   // Environment
 
-  // A commit agrees with its block as predicted or as last redirected
+  // Commit rule of the interface. A commit agrees with the kind of its block
+  // as predicted or as last redirected, so it applies its entry's last operation.
   m_commit_agrees: assume property (@(posedge clk_i)
       !u_queue.commit_ok
       || kind_op(rob_bpu_commit_i.taken_cfi.valid ? rob_bpu_commit_i.taken_cfi.kind : CfiNone)

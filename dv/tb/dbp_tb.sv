@@ -15,6 +15,8 @@ module dbp_tb
     output logic [    PcWidth-1:0] req_start_pc_o,
     output logic [OffsetWidth-1:0] req_end_offset_o,
     output logic                   req_taken_o,
+    output logic [            2:0] req_kind_o,
+    output logic                   req_rvc_o,
     output logic [    PcWidth-1:0] req_next_pc_o,
 
     // Fetch flush
@@ -102,6 +104,8 @@ module dbp_tb
     output logic       [      PcWidth-1:0] trace_s3_next_pc_o,
     output logic       [  OffsetWidth-1:0] trace_s3_end_offset_o,
     output logic                           trace_s3_taken_o,
+    output logic       [              2:0] trace_s3_kind_o,
+    output logic                           trace_s3_rvc_o,
     output logic       [              1:0] trace_s3_hist_count_o,
     output logic       [     NumSlots-1:0] trace_s3_hist_bits_o,
     output logic                           trace_s3_slot0_valid_o,
@@ -353,6 +357,8 @@ module dbp_tb
   assign req_start_pc_o             = fetch_req.start_pc;
   assign req_end_offset_o           = fetch_req.end_offset;
   assign req_taken_o                = fetch_req.taken;
+  assign req_kind_o                 = fetch_req.kind;
+  assign req_rvc_o                  = fetch_req.rvc;
   assign req_next_pc_o              = fetch_req.next_pc;
 
   // Unpack the L2 request and the refill
@@ -379,6 +385,8 @@ module dbp_tb
   assign trace_s3_next_pc_o         = final_pred.pred.next_pc;
   assign trace_s3_end_offset_o      = final_pred.pred.end_offset;
   assign trace_s3_taken_o           = final_pred.pred.taken;
+  assign trace_s3_kind_o            = final_pred.pred.kind;
+  assign trace_s3_rvc_o             = final_pred.pred.rvc;
   assign trace_s3_hist_count_o      = final_pred.pred.hist.count;
   assign trace_s3_hist_bits_o       = final_pred.pred.hist.bits;
   assign trace_s3_slot0_valid_o     = final_pred.slot_valid[0];
