@@ -118,6 +118,8 @@ class BlockPred:
     taken: bool
     hist_count: int = 0
     hist_bits: int = 0
+    kind: CfiKind = CfiKind.NONE
+    rvc: bool = False
 
 
 @dataclass(frozen=True)
@@ -136,6 +138,8 @@ class FinalPred:
             "next_pc": self.pred.next_pc,
             "end_offset": self.pred.end_offset,
             "taken": int(self.pred.taken),
+            "kind": int(self.pred.kind),
+            "rvc": int(self.pred.rvc),
             "hist_count": self.pred.hist_count,
             "hist_bits": self.pred.hist_bits,
         }

@@ -33,7 +33,7 @@ from .history import (
 )
 from .itp import NO_PRED, ZERO_META, Itp, ItpWrite, indirect_slot, trains
 from .loop import LoopPredictor
-from .ras import Ras, RasOp, actual_op
+from .ras import Ras, RasError, RasOp, actual_op
 from .tage import BASE, Tage, TageWrite, slot_outcomes
 
 
@@ -237,10 +237,12 @@ class Predictor:
         ending = None
         if slots[0].valid and taken[0]:
             ending = 0
-            end_offset, block_taken, next_pc = slots[0].offset, True, targets[0]
         elif slots[1].valid and taken[1]:
             ending = 1
-            end_offset, block_taken, next_pc = slots[1].offset, True, targets[1]
+        ending_kind, ending_rvc = CfiKind.NONE, False
+        if ending is not None:
+            end_offset, block_taken, next_pc = slots[ending].offset, True, targets[ending]
+            ending_kind, ending_rvc = slots[ending].kind, slots[ending].rvc
         elif lookup.third:
             step = 1 if slots[1].rvc else 2
             end_offset, block_taken = slots[1].offset, False
@@ -251,7 +253,7 @@ class Predictor:
         bits = block_bits([(slot.valid, slot.kind, slot_taken) for slot, slot_taken in zip(slots, taken)])
         final = FinalPred(
             start_pc=start_pc,
-            pred=BlockPred(next_pc, end_offset, block_taken, bits.count, bits.bits),
+            pred=BlockPred(next_pc, end_offset, block_taken, bits.count, bits.bits, ending_kind, ending_rvc),
             slot_valid=tuple(slot.valid for slot in slots),
             slot_offset=tuple(slot.offset if slot.valid else 0 for slot in slots),
             slot_kind=tuple(slot.kind if slot.valid else CfiKind.NONE for slot in slots),
@@ -271,10 +273,6 @@ class Predictor:
         observed = Observed(folds.pack(), ras_used, ras.address if ras_used else 0, loop.used, itp_folds.pack(), path)
         masked = self._masked(start_pc, enables, slots, tage_read, bim_taken, ras, btb_target)
         itp_provided = itp.hit and ending is not None and ending == indirect
-
-        # Return predicted from a position whose entry committed without a push
-        if ending is not None and slots[ending].kind in (CfiKind.RET, CfiKind.POP_PUSH) and ras_used and ras.stale:
-            self.ras.events["stale_read"] += 1
         return Lookup(
             final,
             meta,
@@ -337,16 +335,6 @@ class Predictor:
         lookup.underflow = empty and lookup.ras_op in (RasOp.POP, RasOp.POP_PUSH)
         return lookup.underflow
 
-    def end_cycle(self):
-        """The return-stack slot writes of the cycle take effect."""
-        self.ras.settle()
-
-    def squash(self, idx, lookup):
-        """Stage s2 of a block that a redirect squashes in that cycle, which
-        writes only its return-stack slot."""
-        final = lookup.final
-        self.ras.squash(idx, final.start_pc, lookup.meta.slots, final.slot_taken, lookup.meta.enables.ras)
-
     # Stage s3: the entry is written
 
     def entry(self, idx):
@@ -364,7 +352,6 @@ class Predictor:
             if lookup is None or lookup.meta is not meta:
                 raise ModelError(f"entry {idx} written with a prediction that predict() did not give")
             self.speculate(idx, lookup)
-            self.end_cycle()
         self.queue.append(Entry(idx, final, meta, final.pred.end_offset))
         self.counts["BLOCKS"] += 1
         self.counts["RAS_UNDERFLOWS"] += int(lookup.underflow)
@@ -437,9 +424,16 @@ class Predictor:
         comes after the sweep started) only the committed return stack moves."""
         if not self.queue or self.queue[0].idx != (commit.idx & FTQ_IDX_MASK):
             raise ModelError(f"commit of entry {commit.idx}, which is not the oldest")
-        entry = self.queue.pop(0)
+        entry = self.queue[0]
         meta = entry.meta
         enables = meta.enables
+
+        # Return stack first, so that a commit that disagrees with its entry changes nothing
+        try:
+            self.ras.commit(entry.idx, meta.start_pc, commit.taken_cfi, enables.ras)
+        except RasError as error:
+            raise ModelError(str(error)) from None
+        self.queue.pop(0)
         self.counts["COMMITS"] += 1
         outcomes = slot_outcomes(meta.slots, entry.end_offset, commit.cond_mask, commit.taken_cfi)
         events = {
@@ -475,7 +469,6 @@ class Predictor:
                 events["itp_alloc"] = itp_events["alloc"]
                 events["itp_alloc_fail"] = itp_events["alloc_fail"]
                 events["itp_useful_reset"] = itp_events["useful_reset"]
-        self.ras.commit(entry.idx, meta.start_pc, commit.taken_cfi, enables.ras)
         self.counts["BTB_ALLOCS"] += events["btb_alloc"]
         self.counts["TAGE_ALLOCS"] += events["tage_alloc"]
         self.counts["TAGE_ALLOC_FAILS"] += events["tage_alloc_fail"]

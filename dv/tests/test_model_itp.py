@@ -428,6 +428,7 @@ def test_indirect_slot_takes_itp_target():
     itp_entry(model, 2, TARGET_A, 1)
     lookup = block(model, 0)
     assert lookup.final.pred.next_pc == TARGET_A and lookup.final.pred.end_offset == 8
+    assert (lookup.final.pred.kind, lookup.final.pred.rvc) == (CfiKind.IJUMP, False)
     assert lookup.itp_provided and lookup.itp.hit
     assert model.counters()["ITP_PROVIDED"] == 1
     assert len(lookup.itp_rows) == 5
@@ -437,13 +438,14 @@ def test_indirect_slot_takes_itp_target():
 def test_indirect_call_slot_behind_conditional():
     model = Predictor()
     put(model, 3, CfiKind.COND, way=0, target=make_pc(CHUNK, 12))
-    put(model, 8, CfiKind.ICALL, way=1)
+    put(model, 8, CfiKind.ICALL, way=1, rvc=True)
     itp_entry(model, 4, TARGET_B, 2)
 
     # Slot 0 not taken: the call in slot 1 takes the ITP target
     model.bim.rows[bim_row(START)][3] = 0
     lookup = model.lookup(START)
     assert lookup.final.pred.next_pc == TARGET_B and lookup.itp_provided
+    assert (lookup.final.pred.kind, lookup.final.pred.rvc) == (CfiKind.ICALL, True)
 
     # Slot 0 taken: the block ends before the call, no ITP-provided block
     model.bim.rows[bim_row(START)][3] = 3

@@ -1,6 +1,8 @@
 """Loop predictor and return address stack models, checked against cases worked by hand."""
 
+import random
 import sys
+from collections import Counter
 from pathlib import Path
 
 import pytest
@@ -9,7 +11,7 @@ DV_DIR = Path(__file__).resolve().parents[1]
 if str(DV_DIR) not in sys.path:
     sys.path.insert(0, str(DV_DIR))
 
-from model.defs import EMPTY_SLOT, CfiKind, Redirect, Slot, TakenCfi, make_pc  # noqa: E402
+from model.defs import EMPTY_SLOT, CfiKind, Redirect, Slot, TakenCfi, make_pc, offset_of  # noqa: E402
 from model.loop import (  # noqa: E402
     LOOP_COUNT_MAX,
     LOOP_ENTRIES,
@@ -30,6 +32,8 @@ from model.ras import (  # noqa: E402
     RasSlot,
     RasTop,
     actual_op,
+    pushes,
+    ras_op,
     return_address,
 )
 
@@ -501,8 +505,7 @@ RAS_CHUNK = 0x2000
 
 
 class RasRun:
-    """Blocks with one call, return or pop-then-push slot each, by queue index,
-    one block per cycle."""
+    """Blocks with one call, return or pop-then-push slot each, by queue index."""
 
     def __init__(self):
         self.ras = Ras()
@@ -518,7 +521,6 @@ class RasRun:
         slot = Slot(True, offset, kind, rvc, make_pc(chunk + 0x100, 0), 0)
         read = self.ras.read()
         self.ras.update(idx, start, (slot, EMPTY_SLOT), (True, False))
-        self.ras.settle()
         self.blocks[idx] = (start, slot)
         return read
 
@@ -530,7 +532,6 @@ class RasRun:
         start = make_pc(chunk, 0)
         slot = Slot(True, 3, CfiKind.COND, False, 0, 0)
         self.ras.update(idx, start, (slot, EMPTY_SLOT), (False, False))
-        self.ras.settle()
         self.blocks[idx] = (start, slot)
         return idx
 
@@ -784,169 +785,233 @@ def test_ras_cross_check_fails_on_difference():
 
 
 
-def test_ras_every_block_writes_its_slot():
+def test_ras_slots_and_links():
     run = RasRun()
-    first = call_address(RAS_CHUNK)
+    print("a plain block and a return write no slot")
     run.block(CfiKind.CALL, RAS_CHUNK, idx=0)
-    top = run.ras.top.position
-    print("a plain block writes the address after its slot 0 and a link to the top")
-    run.plain(RAS_CHUNK + 1, idx=1)
-    assert run.ras.slots[1] == RasSlot(call_address(RAS_CHUNK + 1, 3), top)
-    assert run.ras.top == RasTop(top, 1)
-
-    print("a block with no slot writes the address after a 4-byte instruction at offset 0")
-    run.ras.update(2, make_pc(RAS_CHUNK + 2, 5), (EMPTY_SLOT, EMPTY_SLOT), (False, False))
-    run.ras.settle()
-    assert run.ras.slots[2] == RasSlot(make_pc(RAS_CHUNK + 2, 2), top)
-
-    print("a return links to the top before its pop, a pop-then-push to where its pop lands")
-    run.block(CfiKind.CALL, RAS_CHUNK + 3, idx=3)
     pushed = run.ras.top.position
-    run.block(CfiKind.RET, RAS_CHUNK + 4, idx=4)
-    assert run.ras.slots[4] == RasSlot(call_address(RAS_CHUNK + 4), pushed)
-    run.block(CfiKind.POP_PUSH, RAS_CHUNK + 5, 8, idx=5)
-    assert run.ras.slots[5] == RasSlot(call_address(RAS_CHUNK + 5, 8), Position.committed(0))
-    assert run.ras.speculative_stack() == [call_address(RAS_CHUNK + 5, 8)]
+    run.plain(RAS_CHUNK + 1, idx=1)
+    run.block(CfiKind.RET, RAS_CHUNK + 2, idx=2)
+    assert sorted(run.ras.slots) == [0]
+    assert run.ras.slots[0] == RasSlot(call_address(RAS_CHUNK), Position.committed(0))
+    assert run.ras.checkpoints[2] == RasTop(pushed, 1)
 
-    print("a block with the stack disabled writes its slot and applies nothing")
+    print("a pop-then-push links to where its pop lands")
+    run.block(CfiKind.CALL, RAS_CHUNK + 3, idx=3)
+    run.block(CfiKind.CALL, RAS_CHUNK + 4, idx=4)
+    run.block(CfiKind.POP_PUSH, RAS_CHUNK + 5, 8, idx=5)
+    assert run.ras.slots[5] == RasSlot(call_address(RAS_CHUNK + 5, 8), Position.queue(3))
+    assert run.ras.speculative_stack() == [call_address(RAS_CHUNK + 3), call_address(RAS_CHUNK + 5, 8)]
+
+    print("a block with the stack disabled applies nothing and writes no slot")
     slot = Slot(True, 4, CfiKind.CALL, False, 0, 0)
     top = run.ras.top
-    run.ras.update(6, make_pc(RAS_CHUNK + 6, 0), (slot, EMPTY_SLOT), (True, False), enabled=False)
-    run.ras.settle()
-    assert run.ras.slots[6] == RasSlot(call_address(RAS_CHUNK + 6), top.position)
-    assert run.ras.top == top
-
-    print("a redirect of entry 1 restores the top and keeps every slot")
-    run.redirect(1, CfiKind.COND, 3)
-    assert run.ras.live == [0, 1] and run.ras.speculative_stack() == [first]
-    assert sorted(run.ras.slots) == [0, 1, 2, 3, 4, 5, 6]
+    assert run.ras.update(6, make_pc(RAS_CHUNK + 6, 0), (slot, EMPTY_SLOT), (True, False), enabled=False) == RasOp.NONE
+    assert run.ras.top == top and 6 not in run.ras.slots
     run.ras.cross_check()
 
-
-def test_ras_commit_without_push_leaves_positions():
-    """Chunks A and B share a BTB way. A calls T at offset 0, B jumps to T
-    at offset 0, and B's block is predicted from A's way as a call."""
-    run = RasRun()
-    a_chunk, b_chunk, t_chunk = RAS_CHUNK, RAS_CHUNK + 0x40, RAS_CHUNK + 0x80
-    a_address = call_address(a_chunk, 0)
-    b_address = call_address(b_chunk, 0)
-
-    print("A calls T, T returns, and both commit")
-    run.block(CfiKind.CALL, a_chunk, 0)
-    run.commit(0)
-    assert run.block(CfiKind.RET, t_chunk, 6) == RasRead(True, a_address)
-    run.commit(1)
-    assert run.ras.top == RasTop(Position.committed(0), 0)
-
-    print("B's block pushes in s2 as a call and commits as a jump")
-    run.block(CfiKind.CALL, b_chunk, 0)
-    assert run.ras.top == RasTop(Position.queue(2), 1)
-    jump = TakenCfi(True, 0, CfiKind.JUMP, False, make_pc(t_chunk, 0))
-    assert run.commit(2, jump) == RasOp.NONE
-    assert run.ras.committed_stack() == [] and run.ras.pointer == 0
-    assert run.ras.top == RasTop(Position.queue(2), 1)
-
-    print("T's return would read B's slot after B has committed")
-    read = run.ras.read()
-    assert read == RasRead(True, b_address) and read.stale
+    print("a redirect of entry 4 as a jump drops its slot")
+    run.redirect(4, CfiKind.JUMP, 4)
+    assert run.ras.live == [0, 1, 2, 3, 4] and sorted(run.ras.slots) == [0, 3]
+    assert run.ras.speculative_stack() == [call_address(RAS_CHUNK + 3)]
     run.ras.cross_check()
-    assert run.ras.events["stale_position"] == 1
 
-    print("index 2 is taken again by a block predicted as a jump, and the top reads its slot")
-    run.block(CfiKind.JUMP, t_chunk + 1, idx=2)
-    assert run.ras.slots[2] == RasSlot(call_address(t_chunk + 1), Position.queue(2))
-    assert run.ras.read() == RasRead(True, call_address(t_chunk + 1)) and run.ras.read().stale
-
-    print("T's return pops through the slot's link, which names index 2 again")
-    assert run.block(CfiKind.RET, t_chunk, 6, idx=3) == RasRead(True, call_address(t_chunk + 1))
-    assert run.ras.top == RasTop(Position.queue(2), 0)
-
-    print("a block squashed in s2 writes index 9 and leaves the top alone")
-    run.block(CfiKind.CALL, a_chunk, 0, idx=4)
-    run.ras.squash(9, make_pc(b_chunk, 0), (EMPTY_SLOT, EMPTY_SLOT), (False, False))
-    run.ras.settle()
-    assert run.ras.slots[9] == RasSlot(make_pc(b_chunk, 2), Position.queue(4))
-    assert run.ras.top == RasTop(Position.queue(4), 1) and 9 not in run.ras.live
+    print("a position naming an entry without a slot is never read")
+    run.ras.top = RasTop(Position.queue(4), 1)
     with pytest.raises(RasError):
-        run.ras.squash(4, make_pc(b_chunk, 0), (EMPTY_SLOT, EMPTY_SLOT), (False, False))
-
-    print("entry 2 commits as a call and turns every position naming index 2")
-    call = TakenCfi(True, 4, CfiKind.CALL, False, make_pc(t_chunk, 0))
-    assert run.commit(2, call) == RasOp.PUSH
-    assert run.ras.pointer == 1 and run.ras.stack[1] == call_address(t_chunk + 1)
-    assert run.ras.slots[2].link == Position.committed(1)
-    assert run.ras.slots[3].link == Position.committed(1)
-    assert run.ras.checkpoints[3] == RasTop(Position.committed(1), 1)
-    assert run.ras.slots[4].link == Position.committed(1) and run.ras.slots[4].link.stale
-    assert run.ras.top == RasTop(Position.queue(4), 1)
+        run.ras.read()
 
 
-def test_ras_cross_check_resumes_on_empty_stack():
+def agreement_state(ras):
+    return (ras.top, ras.pointer, ras.committed_count, list(ras.live), dict(ras.slots), dict(ras.checkpoints))
+
+
+def test_ras_commit_must_apply_last_op():
     run = RasRun()
-    run.block(CfiKind.CALL, RAS_CHUNK)
-    run.commit(0)
-    run.block(CfiKind.CALL, RAS_CHUNK + 1)
-    jump = TakenCfi(True, 4, CfiKind.JUMP, False, 0)
-    run.commit(1, jump)
-    print("the top names entry 1, committed as a jump, so the list view is left out")
-    run.ras.cross_check()
-    assert run.ras.events["stale_position"] == 1
-
-    print("a corrupted committed stack still fails")
-    run.ras.stack[1] ^= 1
-    with pytest.raises(RasError):
-        run.ras.cross_check()
-    run.ras.stack[1] ^= 1
-
-    print("a return through the stale top leaves the rest of the stack out too")
+    target = make_pc(RAS_CHUNK + 0x80, 0)
+    run.block(CfiKind.CALL, RAS_CHUNK, 0)
+    run.plain(RAS_CHUNK + 1)
     run.block(CfiKind.RET, RAS_CHUNK + 2)
-    assert run.ras.top == RasTop(Position.committed(1), 1) and run.ras.top.position.stale
-    run.ras.cross_check()
-    assert run.ras.events["stale_position"] == 3
+    before = agreement_state(run.ras)
 
-    print("once the stack is empty the list view is compared again")
-    run.block(CfiKind.RET, RAS_CHUNK + 3)
-    run.block(CfiKind.CALL, RAS_CHUNK + 4)
-    run.ras.cross_check()
-    assert run.ras.events["stale_position"] == 3
-    slot = run.ras.slots[4]
-    run.ras.slots[4] = RasSlot(slot.address ^ 1, slot.link)
+    print("a call pushed in s2 cannot commit as a jump, nor as a call of the other length")
     with pytest.raises(RasError):
-        run.ras.cross_check()
+        run.commit(0, TakenCfi(True, 0, CfiKind.JUMP, False, target))
+    with pytest.raises(RasError):
+        run.commit(0, TakenCfi(True, 0, CfiKind.CALL, True, target))
+    assert agreement_state(run.ras) == before
+
+    print("an indirect call of the same length agrees, because it pushes the same address")
+    assert run.commit(0, TakenCfi(True, 0, CfiKind.ICALL, False, target)) == RasOp.PUSH
+    assert run.ras.committed_stack() == [call_address(RAS_CHUNK, 0)]
+
+    print("a block that applied nothing cannot commit a call or a return")
+    with pytest.raises(RasError):
+        run.commit(1, TakenCfi(True, 3, CfiKind.CALL, False, target))
+    with pytest.raises(RasError):
+        run.commit(1, TakenCfi(True, 3, CfiKind.RET, False, target))
+    assert run.commit(1, TakenCfi(True, 3, CfiKind.COND, False, target)) == RasOp.NONE
+
+    print("a return cannot commit as a pop-then-push")
+    with pytest.raises(RasError):
+        run.commit(2, TakenCfi(True, 4, CfiKind.POP_PUSH, False, target))
+    assert run.commit(2) == RasOp.POP
+    assert run.ras.committed_stack() == [] and run.ras.live == []
+    run.ras.cross_check()
 
 
-def stale_top_run():
-    """A call commits, then a second call commits as a jump and leaves the top naming index 1."""
+def test_ras_commit_follows_last_redirect():
     run = RasRun()
-    run.block(CfiKind.CALL, RAS_CHUNK)
-    run.commit(0)
-    run.block(CfiKind.CALL, RAS_CHUNK + 1)
-    run.commit(1, TakenCfi(True, 4, CfiKind.JUMP, False, 0))
-    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 1)) and run.ras.read().stale
-    assert run.ras.top == RasTop(Position.queue(1), 2)
-    return run
+    target = make_pc(RAS_CHUNK + 0x80, 0)
+    run.block(CfiKind.CALL, RAS_CHUNK, 4)
+
+    print("a call redirected as a jump commits as a jump")
+    run.redirect(0, CfiKind.JUMP, 4)
+    with pytest.raises(RasError):
+        run.commit(0)
+    print("redirected again at a 2-byte call at offset 2, it commits as that call")
+    run.redirect(0, CfiKind.CALL, 2, rvc=True)
+    with pytest.raises(RasError):
+        run.commit(0, TakenCfi(True, 4, CfiKind.JUMP, False, target))
+    assert run.commit(0, TakenCfi(True, 2, CfiKind.CALL, True, target)) == RasOp.PUSH
+    assert run.ras.committed_stack() == [call_address(RAS_CHUNK, 2, True)]
+
+    print("a block with the stack disabled commits its call without a push")
+    slot = Slot(True, 4, CfiKind.CALL, False, target, 0)
+    run.ras.update(1, make_pc(RAS_CHUNK + 1, 0), (slot, EMPTY_SLOT), (True, False), enabled=False)
+    call = TakenCfi(True, 4, CfiKind.CALL, False, target)
+    assert run.ras.commit(1, make_pc(RAS_CHUNK + 1, 0), call, enabled=False) == RasOp.NONE
+    assert run.ras.committed_stack() == [call_address(RAS_CHUNK, 2, True)]
+    run.ras.cross_check()
 
 
-def test_ras_slot_write_takes_effect_at_end_of_cycle():
-    run = stale_top_run()
-    print("a plain block at index 1 in s2: the s1 read of that cycle sees the old slot")
-    slot = Slot(True, 3, CfiKind.COND, False, 0, 0)
-    run.ras.update(1, make_pc(RAS_CHUNK + 2, 0), (slot, EMPTY_SLOT), (False, False))
-    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 1))
-    assert run.ras.speculative_stack()[-1] == call_address(RAS_CHUNK + 2, 3)
-    run.ras.settle()
-    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 2, 3))
+def test_ras_aliased_jump_redirected():
+    """H calls M, M calls F, F calls T and jumps to B, and B's tail call
+    jumps to T. B's chunk shares F's BTB way, so B's block is predicted as a
+    4-byte call at offset 0."""
+    run = RasRun()
+    h_chunk, m_chunk, f_chunk, b_chunk, t_chunk = 0x20000, 0x21000, 0x12345, 0x14A006945, 0x30000
+    m_return = call_address(m_chunk, 0, True)
 
-    print("a push is read in its own cycle")
-    call = Slot(True, 6, CfiKind.CALL, False, 0, 0)
-    run.ras.update(2, make_pc(RAS_CHUNK + 3, 0), (call, EMPTY_SLOT), (True, False))
-    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK + 3, 6))
-    assert not run.ras.read().stale
+    print("H, M and F call, T returns to F, F jumps to B")
+    run.block(CfiKind.CALL, h_chunk, 0, True)
+    run.block(CfiKind.CALL, m_chunk, 0, True)
+    run.block(CfiKind.CALL, f_chunk, 0)
+    assert run.block(CfiKind.RET, t_chunk, 2) == RasRead(True, call_address(f_chunk, 0))
+    run.block(CfiKind.JUMP, f_chunk, 2)
 
-    run = stale_top_run()
-    print("a return at index 1 pops through the slot as it was before its own write")
-    ret = Slot(True, 6, CfiKind.RET, False, 0, 0)
-    run.ras.update(1, make_pc(RAS_CHUNK + 4, 0), (ret, EMPTY_SLOT), (True, False))
-    assert run.ras.top == RasTop(Position.committed(1), 1)
-    assert run.ras.pending[1] == RasSlot(call_address(RAS_CHUNK + 4, 6), Position.queue(1))
-    assert run.ras.read() == RasRead(True, call_address(RAS_CHUNK))
+    print("B's block pushes as a call, and the backend redirects it as a jump")
+    b_idx = run.idx
+    run.block(CfiKind.CALL, b_chunk, 0)
+    assert run.ras.read() == RasRead(True, call_address(b_chunk, 0))
+    run.redirect(b_idx, CfiKind.JUMP, 0)
+    assert run.ras.read() == RasRead(True, m_return) and run.ras.count == 2
+
+    print("T returns to M and M to H")
+    assert run.block(CfiKind.RET, t_chunk, 2) == RasRead(True, m_return)
+    assert run.block(CfiKind.RET, m_chunk, 1) == RasRead(True, call_address(h_chunk, 0, True))
+    run.ras.cross_check()
+
+    print("every block commits as the stack applied it last")
+    jump = TakenCfi(True, 0, CfiKind.JUMP, False, make_pc(t_chunk, 0))
+    for idx in range(run.idx):
+        run.commit(idx, jump if idx == b_idx else None)
+    assert run.ras.committed_stack() == [] and run.ras.count == 0 and run.ras.live == []
+    run.ras.cross_check()
+
+
+STACK_KINDS = (CfiKind.CALL, CfiKind.ICALL, CfiKind.RET, CfiKind.POP_PUSH, CfiKind.JUMP, CfiKind.COND)
+
+
+def agreeing_cfi(kind, offset, rvc):
+    if kind == CfiKind.NONE:
+        return TakenCfi()
+    return TakenCfi(True, offset, kind, rvc, 0)
+
+
+def disagreeing_cfi(rng, kind, offset, rvc):
+    """A taken instruction whose stack operation or return address differs from kind's."""
+    op = ras_op(kind)
+    if pushes(op) and rng.random() < 0.5:
+        return TakenCfi(True, offset, kind, not rvc, 0)
+    other = rng.choice([candidate for candidate in STACK_KINDS if ras_op(candidate) != op])
+    return TakenCfi(True, offset, other, rvc, 0)
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_ras_random_against_lists(seed):
+    """Blocks, redirects and commits in a legal order, every commit agreeing
+    with the last operation of its entry. The stack is compared with the
+    list stacks after every step."""
+    rng = random.Random(seed)
+    ras = Ras()
+    applied = {}
+    starts = {}
+    head = tail = 0
+    seen = Counter()
+    print(f"seed {seed}: 20000 random steps")
+    for step in range(20000):
+        live = len(ras.live)
+        choice = rng.random()
+
+        # Alternate call-heavy and return-heavy phases to reach both ends of the stack
+        if step % 500 == 0:
+            weights = rng.choice(((4, 4, 1, 1, 2, 2, 2), (1, 1, 6, 1, 2, 2, 2), (1, 1, 1, 1, 1, 1, 1)))
+
+        # New block in s2, its top read in s1 first
+        if live < 48 and (live == 0 or choice < 0.5):
+            kind = rng.choices(STACK_KINDS + (CfiKind.NONE,), weights)[0]
+            offset, rvc = rng.randrange(16), rng.random() < 0.5
+            enabled = rng.random() < 0.9
+            start = make_pc(rng.randrange(1 << 20), rng.randrange(offset + 1))
+            slot = Slot(kind != CfiKind.NONE, offset, kind, rvc, 0, 0)
+            taken = kind != CfiKind.NONE and (kind != CfiKind.COND or rng.random() < 0.5)
+            assert ras.read() == ras.shadow.read()
+            count = ras.count
+            op = ras.update(tail, start, (slot, EMPTY_SLOT), (taken, False), enabled)
+            if pushes(op) and count == RAS_DEPTH:
+                seen["overflow"] += 1
+            applied[tail] = (kind if taken else CfiKind.NONE, offset, rvc, enabled)
+            starts[tail] = start
+            tail = (tail + 1) % 64
+
+        # Redirect of a live entry, voiding it at times
+        elif choice < 0.65:
+            idx = rng.choice(ras.live)
+            kind = rng.choice(STACK_KINDS + (CfiKind.NONE,))
+            offset, rvc = rng.randrange(offset_of(starts[idx]), 16), rng.random() < 0.5
+            voided = kind == CfiKind.NONE and rng.random() < 0.3
+            enabled = applied[idx][3]
+            redirect = Redirect(idx, offset, kind, kind != CfiKind.NONE, rvc, 0)
+            op, address = actual_op(redirect, starts[idx]) if enabled else (RasOp.NONE, 0)
+            if any(pushes(ras.ops[entry]) for entry in ras.live[ras.live.index(idx) + 1:]):
+                seen["wrong_path_push"] += 1
+            ras.restore(idx, op, address, voided)
+            applied[idx] = (kind, offset, rvc, enabled)
+            tail = idx if voided else (idx + 1) % 64
+
+        # Commit of the oldest entry, tried first with a disagreeing operation
+        else:
+            idx = ras.live[0]
+            assert idx == head
+            kind, offset, rvc, enabled = applied[idx]
+            if enabled and rng.random() < 0.1:
+                before = (agreement_state(ras), ras.committed_stack(), ras.speculative_stack())
+                with pytest.raises(RasError):
+                    ras.commit(idx, starts[idx], disagreeing_cfi(rng, kind, offset, rvc))
+                assert (agreement_state(ras), ras.committed_stack(), ras.speculative_stack()) == before
+                seen["disagreement"] += 1
+            op = ras.commit(idx, starts[idx], agreeing_cfi(kind, offset, rvc), enabled)
+            if pushes(op) and ras.count and ras.top.position == Position.committed(ras.pointer):
+                seen["top_converted"] += 1
+            head = (head + 1) % 64
+        ras.cross_check()
+        assert ras.read() == ras.shadow.read()
+        if ras.count == RAS_DEPTH:
+            seen["full"] += 1
+
+    seen.update(ras.events)
+    print(f"seed {seed}: {dict(seen)}")
+    for name in ("overflow", "wrong_path_push", "disagreement", "top_converted", "full", "underflow",
+                 "commit_underflow", "restore"):
+        assert seen[name] > 0, f"random run never reached {name}"

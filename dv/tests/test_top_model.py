@@ -12,6 +12,7 @@ from model import (  # noqa: E402
     CfiKind,
     Commit,
     Meta,
+    ModelError,
     Predictor,
     Redirect,
     TakenCfi,
@@ -23,6 +24,7 @@ from model import (  # noqa: E402
     plru_victim,
     redirect_effect,
 )
+from model.ras import RasOp  # noqa: E402
 
 # The swept TAGE entries hold tag 0, so the chunk keeps PC[25:18] nonzero
 # and its blocks miss every tagged table, leaving the bimodal base to predict
@@ -430,31 +432,100 @@ def test_return_takes_top_of_stack():
     print("a return takes the pushed address, then the BTB target once the stack is empty")
 
 
-def test_return_reads_slot_of_aliased_jump():
-    """B's jump to T shares A's BTB way, which holds A's call to T."""
+def aliased_jump_model():
+    """O calls B. B's jump to T shares A's BTB way, which holds A's call to T,
+    so B's block is predicted as a call and pushes."""
     model = Predictor()
     a_start = START
     b_start = make_pc(CHUNK ^ (1 << 25) ^ (1 << 9), 0)
+    o_start = make_pc(CHUNK + 0x20, 0)
     callee = make_pc(CHUNK + 8, 0)
     assert (btb_set(b_start), btb_tag(b_start)) == (btb_set(a_start), btb_tag(a_start))
     put(model, 0, CfiKind.CALL, way=0, target=callee, pc=a_start)
     put(model, 2, CfiKind.RET, way=0, target=0xABC, pc=callee)
+    put(model, 3, CfiKind.CALL, way=0, target=b_start, rvc=True, pc=o_start)
 
+    final, meta = model.predict(o_start)
+    model.write_final(0, final, meta)
     final, meta = model.predict(b_start)
     assert final.pred.next_pc == callee and final.slot_kind[0] == CfiKind.CALL
-    model.write_final(0, final, meta)
-    assert model.ras.count == 1
-    writes = model.commit(Commit(0, 0, TakenCfi(True, 0, CfiKind.JUMP, False, callee)))
+    assert (final.pred.kind, final.pred.rvc) == (CfiKind.CALL, False)
+    model.write_final(1, final, meta)
+    assert model.ras.count == 2
+    return model, b_start, o_start, callee
+
+
+def test_aliased_jump_commit_without_redirect_is_refused():
+    model, _, o_start, callee = aliased_jump_model()
+    commit_o = Commit(0, 0, TakenCfi(True, 3, CfiKind.CALL, True, make_pc(CHUNK, 0)))
+    for write in model.commit(commit_o):
+        model.apply(write)
+    stack = model.ras.speculative_stack()
+    print("B's block pushed as a call, so its commit as a jump is refused")
+    with pytest.raises(ModelError):
+        model.commit(Commit(1, 0, TakenCfi(True, 0, CfiKind.JUMP, False, callee)))
+    assert [entry.idx for entry in model.queue] == [1] and model.ras.live == [1]
+    assert model.ras.speculative_stack() == stack
+    assert model.ras.committed_stack() == [make_pc(o_start >> 4, 3) + 1]
+
+
+def test_aliased_jump_redirect_keeps_return_exact():
+    model, b_start, o_start, callee = aliased_jump_model()
+    o_return = make_pc(o_start >> 4, 3) + 1
+
+    print("the backend redirects B's jump at the predicted offset and target")
+    effect, restore = model.redirect(Redirect(1, 0, CfiKind.JUMP, True, False, callee))
+    assert not effect.voids and (effect.end_offset, effect.taken, effect.next_pc) == (0, True, callee)
+    assert restore.ras_op == RasOp.NONE
+    model.restore(restore)
+    assert model.ras.speculative_stack() == [o_return]
+
+    final, _ = model.predict(callee)
+    assert final.pred.next_pc == o_return and (final.pred.kind, final.pred.rvc) == (CfiKind.RET, False)
+    print("T's return predicts O's return address")
+
+    model.commit(Commit(0, 0, TakenCfi(True, 3, CfiKind.CALL, True, b_start)))
+    writes = model.commit(Commit(1, 0, TakenCfi(True, 0, CfiKind.JUMP, False, callee)))
     for write in writes:
         model.apply(write)
-    assert model.btb.lookup(a_start).slots[0].kind == CfiKind.JUMP
-    assert model.ras.committed_stack() == [] and model.ras.count == 1
-    print("B's block pushed as a call and committed as a jump, so the top still names its entry")
+    assert model.ras.committed_stack() == [o_return] and model.ras.count == 1
+    model.ras.cross_check()
+    print("both commits agree with what the stack applied last")
 
-    final, meta = model.predict(callee)
-    assert final.pred.next_pc == make_pc(CHUNK ^ (1 << 25) ^ (1 << 9), 0) + 2
-    assert model.ras.events["stale_read"] == 1
-    print("T's return predicts the address after B's jump")
+
+# Kind and length of the taken slot
+
+def test_taken_slot_gives_kind_and_rvc():
+    model = Predictor()
+    put(model, 2, CfiKind.COND, way=0)
+    put(model, 6, CfiKind.CALL, way=1, target=0x9000, rvc=True)
+    final, _ = model.predict(START)
+    assert final.pred.taken and final.pred.end_offset == 6
+    assert (final.pred.kind, final.pred.rvc) == (CfiKind.CALL, True)
+    print("a call in slot 1 behind a branch not taken gives its kind and RVC flag")
+
+    set_counter(model, 2, 3)
+    final, _ = model.predict(START)
+    assert final.pred.end_offset == 2 and (final.pred.kind, final.pred.rvc) == (CfiKind.COND, False)
+    print("the taken branch in slot 0 gives its own")
+
+    model = Predictor()
+    put(model, 5, CfiKind.RET, way=0, target=0xABC, rvc=True)
+    final, _ = model.predict(START)
+    assert (final.pred.kind, final.pred.rvc) == (CfiKind.RET, True)
+
+
+@pytest.mark.parametrize("case", ["fall_through", "not_taken", "cut"])
+def test_block_not_taken_gives_no_kind(case):
+    model = Predictor()
+    if case != "fall_through":
+        put(model, 2, CfiKind.COND, way=0, rvc=True)
+    if case == "cut":
+        put(model, 7, CfiKind.COND, way=1, rvc=True)
+        put(model, 11, CfiKind.CALL, way=2, rvc=True)
+    final, _ = model.predict(START)
+    assert not final.pred.taken
+    assert (final.pred.kind, final.pred.rvc) == (CfiKind.NONE, False)
 
 
 def test_redirect_restores_history_and_stack():

@@ -78,7 +78,6 @@ class Scoreboard:
     # Cycle order
 
     def begin_cycle(self, cycle):
-        self.model.end_cycle()
         while self.restores and self.restores[0][0] <= cycle:
             _, restore = self.restores.popleft()
             self._restore(restore)
@@ -104,13 +103,6 @@ class Scoreboard:
         self.model.speculate(block.seq & FTQ_IDX_MASK, lookup)
         if lookup.ras_op == RasOp.PUSH and count == RAS_DEPTH:
             self.cover["ras_overflow"] += 1
-
-    def squash_s2(self, cycle, block):
-        """The block in s2 when a redirect is taken still writes its return-stack slot."""
-        if block.lookup is None:
-            raise Mismatch(f"cycle {cycle}: block in s2 that the model did not see in s1")
-        self.model.squash(block.seq & FTQ_IDX_MASK, block.lookup)
-        self.cover["ras_squashed_s2_write"] += 1
 
     # Stage s1: every read of the block, memories as they were in s0
 
