@@ -373,6 +373,12 @@ class FrontEnd:
                         stats["indirect_miss_target"] += 1
                 if block_taken and offset == end:
                     redirect = not (taken and nexts[index] == next_pc)
+
+                    # A slot of an aliasing chunk can end the block in place with another kind or length
+                    slot = entry[0]
+                    if not redirect and (slot.kind != kind or slot.rvc != (sizes[index] == 1)):
+                        redirect = True
+                        stats["kind_mismatch"] += 1
                     break
                 if taken:
                     redirect = True

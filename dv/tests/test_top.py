@@ -61,6 +61,11 @@ CASE_CTRL = {
     "useful_reset-useful_reset-905": ITP_OFF,
 }
 
+# Cases whose returns must all take the right target once the label's block has committed
+CASE_RETURNS = {
+    "directed-kind_alias-220": "again",
+}
+
 # Test, program, cycles, seed, plusargs and cover points the run must hit
 CASES = [
     ("stream", "random:11", 25000, 101, [], []),
@@ -107,7 +112,15 @@ CASES = [
         ["ras_return_after_icall", "redirect_kind_icall", "ras_wrong_path_push", "ras_checked_nonempty"],
     ),
     ("directed", "itp_dispatch", 8000, 218, [], ["itp_provided_ijump", "itp_provider_t5"]),
-    ("directed", "return_alias", 6000, 219, [], ["ras_model_stale_read", "redirect_kind_ret"]),
+    ("directed", "return_alias", 6000, 219, [], ["redirect_kind_mismatch", "redirect_kind_ret"]),
+    (
+        "directed",
+        "kind_alias",
+        8000,
+        220,
+        [],
+        ["redirect_kind_mismatch", "redirect_kind_ret", "ras_path_checked_nonempty", "exact_return_checked"],
+    ),
     ("illegal", "random:21", 15000, 301, [], []),
     ("queue_full", "tight_loop", 10000, 302, [], ["redirect_waits_for_commit"]),
     ("queue_full", "random:22", 15000, 306, [], []),
@@ -232,6 +245,7 @@ def run_case(runner, module, test, program, cycles, seed, suffix="", plusargs=()
             "TOP_REQUIRE": ",".join(cover),
             "TOP_START_CTRL": CASE_CTRL.get(name, ""),
             "TOP_MEMORY": CASE_MEMORY.get(name, ""),
+            "TOP_EXACT_RETURNS": CASE_RETURNS.get(name, ""),
             **(env or {}),
         },
         timescale=("1ns", "1ps"),
@@ -242,4 +256,7 @@ def run_case(runner, module, test, program, cycles, seed, suffix="", plusargs=()
 def test_top(top_build, case):
     test, program, cycles, seed, plusargs, cover = case
     suffix = "-randinit" if plusargs else ""
+
+    # Every case checks the return stack after its redirects against the true path
+    cover = [*cover, "ras_path_checked"]
     run_case(top_build, "top_cases", test, program, cycles, seed, suffix, plusargs, cover)

@@ -1,5 +1,6 @@
 # Top-level bench parts that run without the simulator
 
+import logging
 import random
 import sys
 from pathlib import Path
@@ -12,9 +13,10 @@ for path in (HERE / "top", HERE.parent):
         sys.path.insert(0, str(path))
 
 from model import CfiKind, make_pc, next_chunk_pc  # noqa: E402
-from top_backend import FIXED, GOOD, WRONG, Backend, Knobs  # noqa: E402
-from top_program import Program, ProgramError, TruePath, random_program  # noqa: E402
-from top_signals import Request  # noqa: E402
+from top_backend import FIXED, GOOD, STACK_DEPTH, WRONG, Backend, Knobs, Plan, ReturnStack  # noqa: E402
+from top_bench import Bench, CheckFailure  # noqa: E402
+from top_program import DynInst, Program, ProgramError, TruePath, random_program  # noqa: E402
+from top_signals import Request, Sample  # noqa: E402
 
 BASE = 0x80000000 >> 1
 
@@ -102,6 +104,7 @@ def test_calls_returns_and_pop_push():
         ("c.callr main", CfiKind.ICALL),
         ("c.jalr main", CfiKind.ICALL),
         ("call main", CfiKind.CALL),
+        ("c.jal main", CfiKind.CALL),
         ("jr main", CfiKind.IJUMP),
     ],
 )
@@ -165,8 +168,8 @@ def backend_for(text):
     return Backend(random.Random(1), knobs, path), path
 
 
-def request(start, end, taken, next_pc):
-    return Request(0, start, end, taken, next_pc)
+def request(start, end, taken, next_pc, kind=CfiKind.NONE, rvc=False):
+    return Request(0, start, end, taken, next_pc, kind, rvc)
 
 
 def walk(backend, seq, req):
@@ -180,7 +183,7 @@ STRAIGHT = "main: alu\n c.alu\n br far period=TN\n alu\n j main\n.org 0x80000100
 
 def test_correct_block_is_good():
     backend, _ = backend_for(STRAIGHT)
-    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80))
+    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80, CfiKind.COND))
     assert entry.state == GOOD
     assert (entry.start_position, entry.end_position) == (0, 3)
     commit = backend.commit_payload(entry)
@@ -207,6 +210,17 @@ def test_predicted_taken_non_branch_redirects_as_none():
     assert plan.redirect.target == BASE + 3 and plan.redirect.rvc
 
 
+def test_not_taken_to_fall_through_redirects():
+    backend, _ = backend_for("main: c.alu\n br skip period=N\nskip: alu\n j main\n")
+    entry = walk(backend, 0, request(BASE, 1, True, BASE + 3, CfiKind.COND))
+    assert entry.state == WRONG
+    plan = entry.plans[0]
+    assert plan.reason == "not_taken"
+    redirect = plan.redirect
+    assert (redirect.offset, redirect.kind, redirect.taken, redirect.rvc) == (1, CfiKind.COND, False, False)
+    assert redirect.target == BASE + 3 and not redirect.replay
+
+
 def test_end_inside_an_instruction_redirects():
     backend, _ = backend_for(STRAIGHT)
     entry = walk(backend, 0, request(BASE, 1, True, BASE + 0x40))
@@ -225,13 +239,13 @@ def test_straddling_instruction_and_next_block():
     backend, _ = backend_for("main: .at 15\n alu\n c.alu\n j main\n")
     first = walk(backend, 0, request(BASE, 15, False, next_chunk_pc(BASE)))
     assert first.state == GOOD
-    second = walk(backend, 1, request(next_chunk_pc(BASE), 2, True, BASE))
+    second = walk(backend, 1, request(next_chunk_pc(BASE), 2, True, BASE, CfiKind.JUMP))
     assert second.state == GOOD and second.straddle_start
 
 
 def test_replay_rules():
     backend, path = backend_for(STRAIGHT)
-    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80))
+    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80, CfiKind.COND))
     backend._plan_replay(entry, 0, 10)
     backend._plan_replay(entry, 2, 10, allow_empty=False)
     void, partial = entry.plans
@@ -248,3 +262,196 @@ def test_start_must_match_true_path():
     backend, _ = backend_for(STRAIGHT)
     with pytest.raises(AssertionError):
         walk(backend, 0, request(make_pc(BASE >> 4, 2), 3, True, BASE + 0x80))
+
+
+# Kind and length of the taken instruction
+
+CALLS = "main: c.alu\n call far\n c.jal far\n j main\n.org 0x80000100\nfar: ret\n"
+
+
+@pytest.mark.parametrize(
+    "kind, rvc, good",
+    [
+        (CfiKind.CALL, False, True),
+        (CfiKind.JUMP, False, False),
+        (CfiKind.ICALL, False, False),
+        (CfiKind.CALL, True, False),
+    ],
+)
+def test_taken_instruction_must_match_kind_and_length(kind, rvc, good):
+    backend, _ = backend_for(CALLS)
+    entry = walk(backend, 0, request(BASE, 1, True, BASE + 0x80, kind, rvc))
+    if good:
+        assert entry.state == GOOD and not entry.plans
+        return
+    assert entry.state == WRONG
+    plan = entry.plans[0]
+    assert plan.reason == "kind_mismatch"
+    redirect = plan.redirect
+    assert (redirect.offset, redirect.kind, redirect.taken, redirect.rvc) == (1, CfiKind.CALL, True, False)
+    assert redirect.target == BASE + 0x80 and not redirect.replay
+    assert plan.end_position == 2
+
+
+def test_short_call_predicted_long_redirects():
+    backend, _ = backend_for(CALLS)
+    walk(backend, 0, request(BASE, 1, True, BASE + 0x80, CfiKind.CALL))
+    walk(backend, 1, request(BASE + 0x80, 0, True, BASE + 3, CfiKind.RET))
+    entry = walk(backend, 2, request(BASE + 3, 3, True, BASE + 0x80, CfiKind.CALL, False))
+    plan = entry.plans[0]
+    assert plan.reason == "kind_mismatch" and plan.redirect.rvc and plan.redirect.kind == CfiKind.CALL
+
+
+def test_conditional_taken_for_a_jump_redirects():
+    backend, _ = backend_for(STRAIGHT)
+    entry = walk(backend, 0, request(BASE, 3, True, BASE + 0x80, CfiKind.JUMP))
+    plan = entry.plans[0]
+    assert plan.reason == "kind_mismatch"
+    assert (plan.redirect.kind, plan.redirect.taken, plan.redirect.target) == (CfiKind.COND, True, BASE + 0x80)
+
+
+# Return stack of the true path
+
+def inst(kind, pc=BASE, size=4):
+    return DynInst(pc, size, kind, True, 0, 0)
+
+
+def test_return_stack_drops_the_oldest():
+    stack = ReturnStack()
+    for step in range(STACK_DEPTH + 1):
+        stack.apply(inst(CfiKind.CALL, BASE + 2 * step))
+    assert stack.count == STACK_DEPTH
+    assert stack.top == BASE + 2 * STACK_DEPTH + 2
+    assert stack.addresses[0] == BASE + 4
+    for _ in range(STACK_DEPTH):
+        stack.apply(inst(CfiKind.RET))
+    assert (stack.count, stack.top) == (0, None)
+    stack.apply(inst(CfiKind.RET))
+    assert stack.count == 0
+
+
+def test_return_stack_operations():
+    stack = ReturnStack()
+    stack.apply(inst(CfiKind.POP_PUSH, BASE, 2))
+    assert (stack.count, stack.top) == (1, BASE + 1)
+    stack.apply(inst(CfiKind.ICALL, BASE + 8))
+    stack.apply(inst(CfiKind.POP_PUSH, BASE + 20))
+    assert stack.addresses == [BASE + 1, BASE + 22]
+    for kind in (CfiKind.COND, CfiKind.JUMP, CfiKind.IJUMP, CfiKind.NONE):
+        stack.apply(inst(kind))
+    assert stack.addresses == [BASE + 1, BASE + 22]
+
+
+NESTED = "main: call f\n c.alu\n call g\n j main\n.org 0x80000100\nf: c.alu\n ret\ng: ret\n"
+F = BASE + 0x80
+
+
+def nested_backend(ras=(True, True, True)):
+    backend, path = backend_for(NESTED)
+    requests = [
+        request(BASE, 0, True, F, CfiKind.CALL),
+        request(F, 1, True, BASE + 2, CfiKind.RET),
+        request(BASE + 2, 3, True, F + 3, CfiKind.CALL),
+    ]
+    for seq, req in enumerate(requests):
+        backend.receive(seq, seq, req, ras[seq])
+        backend.examine(seq)
+    assert [entry.state for entry in backend.entries] == [GOOD] * 3
+    return backend, path
+
+
+def confirm(backend, entry):
+    backend._plan_confirm(entry, 10)
+    return entry.plans[-1]
+
+
+def test_stack_after_a_redirect_follows_the_true_path():
+    backend, _ = nested_backend()
+    first, second, third = backend.entries
+    assert backend.stack_after(first, confirm(backend, first)).addresses == [BASE + 2]
+    assert backend.stack_after(second, confirm(backend, second)).count == 0
+    assert backend.stack_after(third, confirm(backend, third)).addresses == [BASE + 5]
+
+    # A replayed call pushes nothing, and a voided entry applies nothing
+    backend._plan_replay(third, 4, 10, allow_empty=False)
+    assert backend.stack_after(third, third.plans[-1]).count == 0
+    backend._plan_replay(third, 3, 10, allow_empty=False)
+    assert third.plans[-1].voids and backend.stack_after(third, third.plans[-1]).count == 0
+
+    # Commits move the start of the walk, not its result
+    backend.commit_taken(20, first)
+    assert backend.committed_stack.addresses == [BASE + 2]
+    assert backend.stack_after(third, confirm(backend, third)).addresses == [BASE + 5]
+    backend.commit_taken(21, second)
+    assert backend.committed_stack.count == 0
+    assert backend.stack_after(third, confirm(backend, third)).addresses == [BASE + 5]
+
+
+def test_stack_after_skips_entries_with_the_stack_off():
+    backend, _ = nested_backend(ras=(True, False, True))
+    third = backend.entries[2]
+    assert backend.stack_after(third, confirm(backend, third)).addresses == [BASE + 2, BASE + 5]
+    backend.commit_taken(20, backend.entries[0])
+    backend.commit_taken(21, backend.entries[0])
+    assert backend.committed_stack.addresses == [BASE + 2]
+    backend.restart()
+    assert backend.committed_stack.count == 0
+
+
+# Checks of the bench that run on a sample alone
+
+def quiet_bench(text, monkeypatch, label=None):
+    if label is None:
+        monkeypatch.delenv("TOP_EXACT_RETURNS", raising=False)
+    else:
+        monkeypatch.setenv("TOP_EXACT_RETURNS", label)
+    return Bench(parse(text), 1, Knobs(), logging.getLogger("bench"))
+
+
+def test_path_stack_check_compares_count_and_top(monkeypatch):
+    bench = quiet_bench(NESTED, monkeypatch)
+    stack = ReturnStack([BASE + 2, BASE + 5])
+    bench.path_stack_due = (7, 3, stack)
+    bench._check_path_stack(6, Sample(ras_count=0))
+    bench._check_path_stack(7, Sample(ras_count=2, ras_top=BASE + 5))
+    assert bench.cover["ras_path_checked"] == 1 and bench.path_stack_due is None
+    for seen in (Sample(ras_count=3, ras_top=BASE + 5), Sample(ras_count=2, ras_top=BASE + 2)):
+        bench.path_stack_due = (7, 3, stack)
+        with pytest.raises(CheckFailure):
+            bench._check_path_stack(7, seen)
+    bench.path_stack_due = (7, 3, ReturnStack())
+    bench._check_path_stack(7, Sample(ras_count=0, ras_top=BASE))
+    bench.path_stack_due = (7, 3, stack)
+    with pytest.raises(CheckFailure):
+        bench._check_path_stack(8, Sample(ras_count=2, ras_top=BASE + 5))
+
+
+def test_return_target_check_arms_after_the_label(monkeypatch):
+    bench = quiet_bench(NESTED, monkeypatch, label="g")
+    backend = bench.backend
+    requests = [
+        request(BASE, 0, True, F, CfiKind.CALL),
+        request(F, 1, True, BASE + 2, CfiKind.RET),
+        request(BASE + 2, 3, True, F + 3, CfiKind.CALL),
+        request(F + 3, 3, True, BASE + 9, CfiKind.RET),
+    ]
+    for seq, req in enumerate(requests):
+        backend.receive(seq, seq, req)
+        backend.examine(seq)
+    first, second, third, fourth = backend.entries
+    wrong = fourth.plans[0]
+    assert fourth.state == WRONG and wrong.reason == "target"
+    bench._check_return_target(1, fourth, wrong)
+
+    # The first commit of g's block arms the check
+    for entry in (first, second, third):
+        bench._note_exact_returns(entry)
+    assert not bench.exact_returns and not bench.cover["exact_return_checked"]
+    backend.redirect_taken(1, fourth, wrong)
+    bench._note_exact_returns(fourth)
+    assert bench.exact_returns
+    with pytest.raises(CheckFailure):
+        bench._check_return_target(2, fourth, wrong)
+    bench._check_return_target(2, fourth, Plan(2, 5, wrong.redirect, "taken"))
+    bench._note_exact_returns(second)
+    assert bench.cover["exact_return_checked"] == 1

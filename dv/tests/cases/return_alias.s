@@ -1,8 +1,9 @@
 # Chunks 0x80000000 and 0xc0004000 share a BTB set and tag. The call at
 # offset 0 of the first and the plain jump at offset 0 of the second both
-# go to tail, so the jump's block is predicted from the call's way as a
-# call and commits as a jump. tail runs 32 blocks before its return, so
-# the jump's entry has committed when the return reads the top of stack.
+# go to tail, so the two blocks share one way, which each commit rewrites
+# with its own kind, and the backend redirects a block that finds the other
+# kind there. tail runs 32 blocks before its return, so the jump's entry has
+# committed when the return reads the top of stack.
 .entry warm
 .org 0x80000000
 main:

@@ -8,6 +8,7 @@ from model import (
     FTQ_IDX_MASK,
     LAST_OFFSET,
     NO_TAKEN_CFI,
+    PC_MASK,
     CfiKind,
     Commit,
     Redirect,
@@ -20,6 +21,38 @@ from model import (
 
 class BenchError(AssertionError):
     pass
+
+
+# Return stack of the true path
+
+STACK_DEPTH = 16
+PUSH_KINDS = (CfiKind.CALL, CfiKind.ICALL, CfiKind.POP_PUSH)
+POP_KINDS = (CfiKind.RET, CfiKind.POP_PUSH)
+
+
+class ReturnStack:
+    """Sixteen return addresses, the oldest dropped on overflow."""
+
+    def __init__(self, addresses=()):
+        self.addresses = list(addresses)
+
+    def copy(self):
+        return ReturnStack(self.addresses)
+
+    def apply(self, inst):
+        if inst.kind in POP_KINDS and self.addresses:
+            self.addresses.pop()
+        if inst.kind in PUSH_KINDS:
+            self.addresses.append((inst.pc + inst.size // 2) & PC_MASK)
+            del self.addresses[:-STACK_DEPTH]
+
+    @property
+    def count(self):
+        return len(self.addresses)
+
+    @property
+    def top(self):
+        return self.addresses[-1] if self.addresses else None
 
 
 @dataclass
@@ -93,6 +126,7 @@ class BackendEntry:
     last_redirect: int = -(10**9)
     commit_at: int = 10**18
     straddle_start: bool = False
+    ras: bool = True
 
     @property
     def idx(self):
@@ -115,6 +149,7 @@ class Backend:
         self.committed_blocks = 0
         self.committed_insts = 0
         self.last_redirect_cycle = None
+        self.committed_stack = ReturnStack()
 
     # State after reset or start
 
@@ -122,16 +157,17 @@ class Backend:
         self.entries = []
         self.tail_position = self.commit_position
         self.last_redirect_cycle = None
+        self.committed_stack = ReturnStack()
 
     def start_pc(self):
         return self.path[self.commit_position].pc
 
     # Fetch side
 
-    def receive(self, cycle, seq, request):
+    def receive(self, cycle, seq, request, ras=True):
         if self.entries and self.entries[-1].seq + 1 != seq:
             raise BenchError(f"cycle {cycle}: request seq {seq} does not follow {self.entries[-1].seq}")
-        self.entries.append(BackendEntry(seq, request, cycle))
+        self.entries.append(BackendEntry(seq, request, cycle, ras=ras))
 
     def flush(self, seq):
         kept = [entry for entry in self.entries if entry.seq < seq]
@@ -179,9 +215,12 @@ class Backend:
                 raise BenchError(f"cycle {cycle}: walk of entry {entry.idx} left its block")
             if inst.taken:
                 if offset == end and request.taken and request.next_pc == inst.target:
-                    self._good(cycle, entry, position + 1)
-                    return
-                reason = "taken" if offset < end or not request.taken else "target"
+                    if request.kind == inst.kind and request.rvc == inst.rvc:
+                        self._good(cycle, entry, position + 1)
+                        return
+                    reason = "kind_mismatch"
+                else:
+                    reason = "taken" if offset < end or not request.taken else "target"
                 self._wrong(cycle, entry, position, self._taken_redirect(entry, inst), reason)
                 return
             if offset == end:
@@ -418,11 +457,40 @@ class Backend:
         if not self.entries or self.entries[0] is not entry:
             raise BenchError(f"cycle {cycle}: commit of entry {entry.idx} out of order")
         self.entries.pop(0)
+        self._apply_stack(self.committed_stack, self.commit_position, entry, entry.end_position)
         self.commit_position = entry.end_position
         self.committed_blocks += 1
         self.committed_insts += entry.end_position - entry.start_position
         oldest = self.entries[0].start_position if self.entries else self.tail_position
         self.path.trim(min(oldest, self.tail_position, self.commit_position) - 1)
+
+    # Return stack of the true path
+
+    def _apply_stack(self, stack, position, entry, end):
+        """Apply the instructions from position to end, where an entry with the
+        return stack disabled applies none of its own."""
+        path = self.path
+        for gap in range(position, entry.start_position):
+            stack.apply(path[gap])
+        if entry.ras:
+            for own in range(entry.start_position, end):
+                stack.apply(path[own])
+
+    def stack_after(self, entry, plan):
+        """The true path's return stack after a planned redirect of a live entry.
+
+        Every instruction up to the redirecting one applies its operation,
+        a replayed instruction none.
+        """
+        stack = self.committed_stack.copy()
+        position = self.commit_position
+        for live in self.entries:
+            end = plan.end_position if live is entry else live.end_position
+            self._apply_stack(stack, position, live, end)
+            if live is entry:
+                return stack
+            position = end
+        raise BenchError(f"redirect of entry {entry.idx}, which is not live")
 
     def entry_by_seq(self, seq):
         for entry in self.entries:

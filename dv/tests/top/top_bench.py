@@ -1,5 +1,6 @@
 # Cycle checks, stimulus and measurements of the top level
 
+import os
 from collections import Counter, deque
 from dataclasses import dataclass, field
 
@@ -27,12 +28,13 @@ from model import (
     Redirect,
     TakenCfi,
     next_chunk_pc,
+    offset_of,
 )
 from model.control import COUNTER_MASK, ERROR_COUNTERS, EVENT_COUNTERS
 from model.itp import INDIRECT_KINDS, indirect_slot
 
 from top_apb import ApbAgent
-from top_backend import Backend, BenchError, Fetch, Knobs, make_rng
+from top_backend import POP_KINDS, Backend, BenchError, Fetch, Knobs, make_rng
 from top_memory import Memory, MemoryFailure, MemoryKnobs
 from top_program import TruePath
 from top_scoreboard import DEEP_STACK, Mismatch, Scoreboard
@@ -92,6 +94,10 @@ class Bench:
         self.debug = False
         self.start_payload = None
         self.start_commit = None
+
+        # Returns that must all take their right target once the label's block has committed
+        label = os.environ.get("TOP_EXACT_RETURNS")
+        self.exact_returns_pc = program.labels[label] if label else None
         self._clear()
 
     def _clear(self):
@@ -114,6 +120,8 @@ class Bench:
         self.micro_btb = {}
         self.planned_redirect = None
         self.planned_commit = None
+        self.path_stack_due = None
+        self.exact_returns = False
 
         # Register state as the bench applies it
         self.ctrl_log = [(-1, CTRL_RESET)]
@@ -332,7 +340,8 @@ class Bench:
             request = s.req
             events.append(
                 f"req{'*' if drive.req_ready else ''} {request.idx} {request.start_pc << 1:#x}"
-                f"..{request.end_offset} t{int(request.taken)} -> {request.next_pc << 1:#x}"
+                f"..{request.end_offset} t{int(request.taken)} {CfiKind(request.kind).name.lower()}"
+                f"{' rvc' if request.rvc else ''} -> {request.next_pc << 1:#x}"
             )
         if s.flush_valid:
             events.append(f"flush {s.flush_idx}")
@@ -384,6 +393,7 @@ class Bench:
         if not (s.redirect_ready and s.commit_ready):
             self.fail(cycle, "ready low outside reset and the initialization sweep")
         self._check_sweep(cycle, s)
+        self._check_path_stack(cycle, s)
 
         redirect = drive.redirect if s.redirect_ready else None
         commit = drive.commit if s.commit_ready else None
@@ -478,7 +488,8 @@ class Bench:
         self.fetch_seq += 1
         self.stats["requests"] += 1
         self.memory.cache.fetch(cycle, request)
-        self.backend.receive(cycle, seq, request)
+        ras = self.enables_at(self.s0_of_seq[seq]).ras
+        self.backend.receive(cycle, seq, request, ras)
 
     # Commits and redirects
 
@@ -506,6 +517,7 @@ class Bench:
         self.commit_seq += 1
         self.expected_u2[cycle + 2] = (commit, s0_cycle)
         self.expected_u3[cycle + 3] = commit.idx
+        self._note_exact_returns(planned)
         self.backend.commit_taken(cycle, planned)
         self.stats["commits"] += 1
         if self.await_commit is not None:
@@ -518,20 +530,29 @@ class Bench:
         if final is None:
             self.fail(cycle, f"entry {entry.idx} has no final prediction in the model")
         request = entry.request
-        want = (entry.idx, final.start_pc, final.pred.end_offset, final.pred.taken, final.pred.next_pc)
-        got = (request.idx, request.start_pc, request.end_offset, request.taken, request.next_pc)
+        pred = final.pred
+        want = (entry.idx, final.start_pc, pred.end_offset, pred.taken, CfiKind(pred.kind), pred.rvc, pred.next_pc)
+        got = (
+            request.idx,
+            request.start_pc,
+            request.end_offset,
+            request.taken,
+            CfiKind(request.kind),
+            request.rvc,
+            request.next_pc,
+        )
         if want != got:
             self.fail(
                 cycle,
                 f"last fetch request of entry {entry.idx} is not its final prediction\n"
-                f"    model (idx, start, end, taken, next) {self._request_text(want)}\n"
-                f"    seen                                 {self._request_text(got)}",
+                f"    model (idx, start, end, taken, kind, rvc, next) {self._request_text(want)}\n"
+                f"    seen                                            {self._request_text(got)}",
             )
 
     @staticmethod
     def _request_text(fields):
-        idx, start, end, taken, next_pc = fields
-        return f"({idx}, {start << 1:#x}, {end}, {int(taken)}, {next_pc << 1:#x})"
+        idx, start, end, taken, kind, rvc, next_pc = fields
+        return f"({idx}, {start << 1:#x}, {end}, {int(taken)}, {kind.name.lower()}, {int(rvc)}, {next_pc << 1:#x})"
 
     def _take_start(self, cycle, redirect):
         self.started = True
@@ -569,12 +590,11 @@ class Bench:
             self.fail(cycle, f"redirect of entry {redirect.idx} was meant to be dropped")
         entry, plan = planned
         self._check_final_request(cycle, entry, self.scoreboard.final(redirect.idx))
+        self._check_return_target(cycle, entry, plan)
+        self.path_stack_due = (cycle + 1, entry.idx, self.backend.stack_after(entry, plan))
         self._count_redirect_enables(seq, start_bpu)
         if self.sweeping:
             self.cover["flush_redirect_in_sweep"] += 1
-        squashed = self._block_at(cycle - 2)
-        if squashed is not None:
-            self.scoreboard.squash_s2(cycle, squashed)
         effect = self.scoreboard.redirect(cycle, redirect)
         if effect.voids != plan.voids:
             self.fail(cycle, "bench and model disagree on whether the redirect voids its entry")
@@ -617,6 +637,51 @@ class Bench:
         self.backend.redirect_taken(cycle, entry, plan)
         self.stats["redirects"] += 1
         return True
+
+    def _check_path_stack(self, cycle, s):
+        """The return stack in the cycle after a redirect is that of the true path."""
+        due = self.path_stack_due
+        if due is None or due[0] > cycle:
+            return
+        self.path_stack_due = None
+        when, idx, stack = due
+        if when < cycle:
+            self.fail(cycle, f"return stack after the redirect of entry {idx} in cycle {when - 1} was never checked")
+        seen_top = s.ras_top if s.ras_count else None
+        if (s.ras_count, seen_top) != (stack.count, stack.top):
+            shown = "-" if stack.top is None else f"{stack.top << 1:#x}"
+            seen = "-" if seen_top is None else f"{seen_top << 1:#x}"
+            self.fail(
+                cycle,
+                f"return stack after the redirect of entry {idx} differs from the true path: "
+                f"count {s.ras_count} top {seen}, true path count {stack.count} top {shown}",
+            )
+        self.cover["ras_path_checked"] += 1
+        if stack.count:
+            self.cover["ras_path_checked_nonempty"] += 1
+
+    def _note_exact_returns(self, entry):
+        """Arm the return check at the first commit of the label's block, and count
+        the returns committed after it that were predicted taken in place."""
+        if self.exact_returns_pc is None:
+            return
+        positions = range(entry.start_position, entry.end_position)
+        if self.exact_returns:
+            last = self.path[entry.end_position - 1]
+            request = entry.request
+            if last.kind in POP_KINDS and request.taken and request.end_offset == offset_of(last.pc):
+                self.cover["exact_return_checked"] += 1
+        elif any(self.path[position].pc == self.exact_returns_pc for position in positions):
+            self.exact_returns = True
+            self.log.info("return targets checked from here on")
+
+    def _check_return_target(self, cycle, entry, plan):
+        if self.exact_returns and plan.reason == "target" and plan.redirect.kind in POP_KINDS:
+            self.fail(
+                cycle,
+                f"return of entry {entry.idx} at offset {plan.redirect.offset} redirected for a wrong target: "
+                f"predicted {entry.request.next_pc << 1:#x}, true {plan.redirect.target << 1:#x}",
+            )
 
     def _count_redirect_enables(self, seq, start_bpu):
         """A redirect whose younger, squashed blocks ran with other enables."""
@@ -780,15 +845,19 @@ class Bench:
             self.fail(cycle, f"no override of entry {idx} although the micro-BTB cannot hold its final block")
         if block.guess is not None:
             seen = block.guess
-            shown = [(guess.end_offset, guess.taken, guess.next_pc) for guess in guesses]
-            if seen.start_pc != start or (seen.end_offset, seen.taken, seen.next_pc) not in shown:
+            sent = (seen.end_offset, seen.taken, CfiKind(seen.kind), seen.rvc, seen.next_pc)
+            shown = [
+                (guess.end_offset, guess.taken, CfiKind(guess.kind), guess.rvc, guess.next_pc) for guess in guesses
+            ]
+            if seen.start_pc != start or sent not in shown:
                 self.fail(cycle, f"first request of entry {idx} is neither a learned block nor the fall-through")
             self.cover["guess_seen"] += 1
             if block.override:
-                miss = (seen.end_offset, seen.taken, seen.next_pc) == shown[0]
+                miss = sent == shown[0]
                 self.cover["override_after_miss" if miss else "override_after_hit"] += 1
-            wanted = (final.pred.end_offset, final.pred.taken, final.pred.next_pc)
-            if not block.override and (seen.end_offset, seen.taken, seen.next_pc) != wanted:
+            pred = final.pred
+            wanted = (pred.end_offset, pred.taken, CfiKind(pred.kind), pred.rvc, pred.next_pc)
+            if not block.override and sent != wanted:
                 self.fail(cycle, f"first request of entry {idx} differs from its final block without an override")
 
     def _measure_gap(self, cycle, block, final):

@@ -20,6 +20,8 @@ MNEMONICS = {
     "jr": (4, CfiKind.IJUMP, "targets"),
     "c.jr": (2, CfiKind.IJUMP, "targets"),
     "call": (4, CfiKind.CALL, "target"),
+    # RV32C only, the one 2-byte direct call
+    "c.jal": (2, CfiKind.CALL, "target"),
     "callr": (4, CfiKind.ICALL, "targets"),
     "c.callr": (2, CfiKind.ICALL, "targets"),
     "c.jalr": (2, CfiKind.ICALL, "targets"),

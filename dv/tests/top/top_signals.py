@@ -15,6 +15,8 @@ class Request:
     end_offset: int
     taken: bool
     next_pc: int
+    kind: CfiKind = CfiKind.NONE
+    rvc: bool = False
 
 
 @dataclass
@@ -69,6 +71,8 @@ def final_from_fields(values):
             bool(values["taken"]),
             values["hist_count"],
             values["hist_bits"],
+            CfiKind(values["kind"]),
+            bool(values["rvc"]),
         ),
         slot_valid=(bool(values["slot0_valid"]), bool(values["slot1_valid"])),
         slot_offset=(values["slot0_offset"], values["slot1_offset"]),
@@ -90,6 +94,8 @@ class Ports:
         "taken",
         "hist_count",
         "hist_bits",
+        "kind",
+        "rvc",
         "slot0_valid",
         "slot0_offset",
         "slot0_kind",
@@ -122,6 +128,8 @@ class Ports:
                 int(dut.req_end_offset_o.value),
                 bool(dut.req_taken_o.value),
                 int(dut.req_next_pc_o.value),
+                CfiKind(int(dut.req_kind_o.value)),
+                bool(dut.req_rvc_o.value),
             )
         sample.flush_valid = bool(dut.flush_valid_o.value)
         if sample.flush_valid:
