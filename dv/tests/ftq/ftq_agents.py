@@ -13,6 +13,7 @@ from ftq_types import (
     IDX_MASK,
     LAST_OFFSET,
     PC_WIDTH,
+    TAKEN_KINDS,
     idx_distance,
     next_chunk_pc,
     offset_of,
@@ -46,8 +47,9 @@ class Block:
 class PredictorAgent:
     """Stage control of dbp_pred as the queue sees it."""
 
-    def __init__(self, rng, layout, p_override=0.15, p_taken=0.5, p_bubble=0.0):
+    def __init__(self, rng, kind_rng, layout, p_override=0.15, p_taken=0.5, p_bubble=0.0):
         self.rng = rng
+        self.kind_rng = kind_rng
         self.layout = layout
         self.p_override = p_override
         self.p_taken = p_taken
@@ -72,19 +74,30 @@ class PredictorAgent:
         if rng.random() < self.p_taken:
             end_offset = rng.randint(start_offset, LAST_OFFSET)
             return BLOCK_PRED.pack(
-                next_pc=random_pc(rng), end_offset=end_offset, taken=1, hist=random_hist(rng)
+                next_pc=random_pc(rng),
+                end_offset=end_offset,
+                taken=1,
+                kind=self.kind_rng.choice(TAKEN_KINDS),
+                rvc=self.kind_rng.getrandbits(1),
+                hist=random_hist(rng),
             )
         return BLOCK_PRED.pack(
-            next_pc=next_chunk_pc(pc), end_offset=LAST_OFFSET, taken=0, hist=0
+            next_pc=next_chunk_pc(pc), end_offset=LAST_OFFSET, taken=0, kind=CFI_NONE, rvc=0, hist=0
         )
 
     def final_for(self, pc, guess, override):
         if not override:
             return guess
         rng = self.rng
+        kind_rng = self.kind_rng
         fields = BLOCK_PRED.unpack(guess)
         start_offset = offset_of(pc)
+        was_taken = fields["taken"]
+
+        # Kind or length alone can differ only where the guess is taken
         choice = rng.randrange(4)
+        if was_taken and kind_rng.random() < 0.3:
+            choice = kind_rng.choice((4, 5))
         if choice == 0:
             fields["next_pc"] = fields["next_pc"] ^ (1 + rng.getrandbits(PC_WIDTH - 1))
         elif choice == 1:
@@ -94,11 +107,23 @@ class PredictorAgent:
         elif choice == 2:
             fields["end_offset"] = rng.randint(start_offset, LAST_OFFSET)
             fields["next_pc"] = random_pc(rng)
-        else:
+        elif choice == 3:
             hist = random_hist(rng)
             while hist == fields["hist"]:
                 hist = random_hist(rng)
             fields["hist"] = hist
+        elif choice == 4:
+            fields["kind"] = kind_rng.choice([kind for kind in TAKEN_KINDS if kind != fields["kind"]])
+        else:
+            fields["rvc"] ^= 1
+
+        # Give a block that became taken its own kind and length, and clear them otherwise
+        if fields["taken"] and not was_taken:
+            fields["kind"] = kind_rng.choice(TAKEN_KINDS)
+            fields["rvc"] = kind_rng.getrandbits(1)
+        elif not fields["taken"]:
+            fields["kind"] = CFI_NONE
+            fields["rvc"] = 0
         final = BLOCK_PRED.pack(**fields)
         if final == guess:
             fields["hist"] ^= 0x4 if fields["hist"] & 0x8 == 0 else 0xC

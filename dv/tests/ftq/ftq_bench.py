@@ -10,10 +10,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from ftq_agents import BackendAgent, FetchAgent, Fetched, PredictorAgent
 from ftq_model import CycleInputs, FtqModel
 from ftq_types import (
+    BLOCK_PRED,
     COMMIT,
     DEPTH,
     IDX_MASK,
-    ERR_EVENT,
     ERR_PORTS,
     FETCH_REQ,
     KIND_NAMES,
@@ -22,6 +22,7 @@ from ftq_types import (
     PRED_S2,
     REDIRECT,
     RESTART,
+    check_port_widths,
     check_widths,
     idx_distance,
     unpack_errors,
@@ -61,13 +62,29 @@ class Outputs:
         self.err = unpack_errors(dut.ftq_err_o.value.to_unsigned())
 
 
+def override_change(entry, final_word):
+    """Name the fields in which an override's final block differs from the entry."""
+    final = BLOCK_PRED.unpack(final_word)
+    changed = [
+        name
+        for name in ("next_pc", "end_offset", "taken", "kind", "rvc")
+        if getattr(entry, name) != final[name]
+    ]
+    if not changed:
+        return "hist_only"
+    if set(changed) <= {"kind", "rvc"}:
+        return "kind_rvc_only"
+    return "fields"
+
+
 def describe_request(word):
     if word is None:
         return "none"
     request = FETCH_REQ.unpack(word)
     return (
         f"idx {request['idx']} start {request['start_pc']:#x} end {request['end_offset']} "
-        f"taken {request['taken']} next {request['next_pc']:#x}"
+        f"taken {request['taken']} kind {KIND_NAMES[request['kind']]} rvc {request['rvc']} "
+        f"next {request['next_pc']:#x}"
     )
 
 
@@ -80,18 +97,17 @@ class FtqBench:
         self.log = dut._log
         self.rng = random.Random(seed)
         self.noise = random.Random(seed ^ 0x5EED)
-        # Own stream for the scan's loads, so the other stimulus stays as it was
+        # Own streams for the scan's loads and the block kinds, so the other stimulus stays as it was
         self.scan_noise = random.Random(seed ^ 0x5CA7)
+        self.kind_rng = random.Random(seed ^ 0xC1F0)
         self.layout = MetaLayout.from_port_widths(
             len(dut.ftq_upd_u1_o), len(dut.pred_ftq_s3_i)
         )
-        if len(dut.ftq_err_o) != ERR_EVENT.width:
-            raise AssertionError(
-                f"ftq_err_o is {len(dut.ftq_err_o)} bits, err_event_t is {ERR_EVENT.width}"
-            )
+        check_port_widths(dut)
         self.model = FtqModel()
         self.pred = PredictorAgent(
             self.rng,
+            self.kind_rng,
             self.layout,
             p_override=knobs.get("p_override", 0.15),
             p_taken=knobs.get("p_taken", 0.5),
@@ -448,12 +464,17 @@ class FtqBench:
             stats["room_low_cycles"] += 1
         if taken:
             stats["requests"] += 1
+            request = FETCH_REQ.unpack(out.req)
+            stats[f"request_kind_{KIND_NAMES[request['kind']]}"] += 1
+            if request["rvc"]:
+                stats["request_rvc"] += 1
             if inp.s1 is not None and inp.s1["idx"] == model.fetch_idx():
                 stats["request_from_s1"] += 1
         if inp.s0_fire:
             stats["s0_fires"] += 1
         if exp.override:
             stats["overrides"] += 1
+            stats[f"override_{override_change(model.entry(inp.s2['idx']), inp.s2['pred'])}"] += 1
             position_fetch = idx_distance(model.fetch_idx(), model.commit)
             position_i = idx_distance(inp.s2["idx"], model.commit)
             if model.fetch == model.bpu or position_fetch > position_i:

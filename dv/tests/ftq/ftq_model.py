@@ -26,6 +26,8 @@ class Entry:
         self.start_pc = 0
         self.end_offset = 0
         self.taken = 0
+        self.kind = CFI_NONE
+        self.rvc = 0
         self.next_pc = 0
         self.written = False
         self.meta = None
@@ -36,6 +38,8 @@ class Entry:
             start_pc=self.start_pc,
             end_offset=self.end_offset,
             taken=self.taken,
+            kind=self.kind,
+            rvc=self.rvc,
             next_pc=self.next_pc,
         )
 
@@ -88,6 +92,8 @@ def block_fields(start_pc, pred_word):
         start_pc=start_pc,
         end_offset=pred["end_offset"],
         taken=pred["taken"],
+        kind=pred["kind"],
+        rvc=pred["rvc"],
         next_pc=pred["next_pc"],
     )
 
@@ -280,6 +286,8 @@ class FtqModel:
                 else:
                     entry.end_offset = redirect["offset"]
                 entry.taken = redirect["taken"] if redirect["kind"] != CFI_NONE else 0
+                entry.kind = redirect["kind"] if entry.taken else CFI_NONE
+                entry.rvc = redirect["rvc"] if entry.taken else 0
                 entry.next_pc = redirect["target"]
                 younger = (x_ptr + 1) & PTR_MASK != self.bpu
                 self.bpu = (x_ptr + 1) & PTR_MASK

@@ -4,6 +4,7 @@ import cocotb
 
 from ftq_bench import FtqBench
 from ftq_types import (
+    BLOCK_PRED,
     CFI_KINDS,
     DEPTH,
     ERR_COMMIT,
@@ -13,6 +14,7 @@ from ftq_types import (
     IDX_MASK,
     KIND_NAMES,
     PTR_MASK,
+    TAKEN_KINDS,
 )
 
 
@@ -263,24 +265,82 @@ async def test_redirect_kinds(dut):
 
 
 # Override
+def rewrite_hist(bench, block):
+    guess = block.guess
+    block.final = guess ^ 0x4 if guess & 0x8 == 0 else guess ^ 0xC
+
+
+def taken_guess(bench, block):
+    """Make the guess taken where it is not, keeping its end and next PC."""
+    fields = BLOCK_PRED.unpack(block.guess)
+    if not fields["taken"]:
+        fields.update(
+            taken=1, kind=bench.kind_rng.choice(TAKEN_KINDS), rvc=bench.kind_rng.getrandbits(1)
+        )
+    block.guess = BLOCK_PRED.pack(**fields)
+    return fields
+
+
+def rewrite_kind(bench, block):
+    fields = taken_guess(bench, block)
+    fields["kind"] = bench.kind_rng.choice([kind for kind in TAKEN_KINDS if kind != fields["kind"]])
+    block.final = BLOCK_PRED.pack(**fields)
+
+
+def rewrite_rvc(bench, block):
+    fields = taken_guess(bench, block)
+    fields["rvc"] ^= 1
+    block.final = BLOCK_PRED.pack(**fields)
+
+
+def expect_request_pred(bench, idx, pred_word, label):
+    """Check that the request of the last cycle is entry idx with the given block."""
+    out = bench.last[2]
+    pred = BLOCK_PRED.unpack(pred_word)
+    request = FETCH_REQ.unpack(out.req)
+    bench.expect(out.req_valid == 1, f"{label}: no request for entry {idx}")
+    seen = {name: request[name] for name in ("idx", "end_offset", "taken", "kind", "rvc", "next_pc")}
+    wanted = dict(
+        idx=idx,
+        end_offset=pred["end_offset"],
+        taken=pred["taken"],
+        kind=pred["kind"],
+        rvc=pred["rvc"],
+        next_pc=pred["next_pc"],
+    )
+    bench.expect(seen == wanted, f"{label}: request {seen}, expected {wanted}")
+
+
 @cocotb.test()
 async def test_override_flush(dut):
-    """Overrides of a sent entry, of the entry at the fetch pointer and of an unsent one."""
+    """Overrides of a sent entry, of the entry at the fetch pointer and of an unsent one, and
+    overrides that change only the history bits, the kind or the length flag."""
     bench = await started_bench(dut, "override_flush", 31, p_override=0.0, p_redirect=0.0)
     quiet(bench)
     pred = bench.pred
 
-    async def override_next(ready_s1, ready_s2, stall_before=0, hist_only=False):
+    async def override_next(ready_s1, ready_s2, stall_before=0, rewrite=None):
         bench.fetch.forced = 0 if stall_before else 1
         await bench.run(stall_before)
+
+        # Let fetch take every written entry, so that it meets the guess at s1
+        if rewrite is not None and not stall_before:
+            pred.paused = True
+            await bench.run_until(
+                lambda: bench.model.fetch == bench.model.bpu, 80, "fetch at the prediction pointer"
+            )
+            pred.paused = False
         pred.force_override = 1
         await bench.run_until(lambda: pred.s1 is not None and pred.s1.override, 8, "forced block")
         block = pred.s1
-        if hist_only:
-            guess = block.guess
-            block.final = guess ^ 0x4 if guess & 0x8 == 0 else guess ^ 0xC
+
+        # Rewrite the block before its guess reaches s1
+        if rewrite is not None:
+            rewrite(bench, block)
         bench.fetch.forced = ready_s1
         await bench.step()
+        if rewrite is not None and ready_s1 and not stall_before:
+            expect_request_pred(bench, block.idx, block.guess, "guess at s1")
         bench.fetch.forced = ready_s2
         await bench.step()
         inp, exp, out = bench.last
@@ -315,8 +375,27 @@ async def test_override_flush(dut):
     await bench.run(10)
 
     # History bits alone differ
-    await override_next(1, 1, hist_only=True)
+    await override_next(1, 1, rewrite=rewrite_hist)
     bench.log.info("override_flush: history-only override passed")
+    await bench.run(10)
+
+    # Kind or length alone differs, sent again in the cycle of the flush
+    for label, rewrite in (("kind", rewrite_kind), ("length", rewrite_rvc)):
+        block = await override_next(1, 1, rewrite=rewrite)
+        expect_request_pred(bench, block.idx, block.final, f"{label}-only override")
+        bench.log.info("override_flush: %s-only override of a sent entry passed", label)
+        await bench.run(10)
+        block = await override_next(0, 0, stall_before=6, rewrite=rewrite)
+        bench.fetch.forced = 1
+        await bench.run_until(
+            lambda: bench.last[2].req_valid
+            and FETCH_REQ.unpack(bench.last[2].req)["idx"] == block.idx,
+            80,
+            f"request of the {label}-only override",
+        )
+        expect_request_pred(bench, block.idx, block.final, f"{label}-only override, unsent")
+        bench.log.info("override_flush: %s-only override of an unsent entry passed", label)
+        await bench.run(10)
 
     # Overrides in random traffic
     pred.p_override = 0.3
@@ -325,7 +404,13 @@ async def test_override_flush(dut):
     await bench.run(3000)
     await bench.drain()
     bench.summary()
-    for key in ("override_rollback", "override_at_fetch", "override_unsent"):
+    for key in (
+        "override_rollback",
+        "override_at_fetch",
+        "override_unsent",
+        "override_kind_rvc_only",
+        "override_hist_only",
+    ):
         bench.expect(bench.stats[key] > 0, f"no {key} case seen")
 
 
@@ -747,6 +832,8 @@ async def test_random_flow(dut):
         [f"kind_{name}" for name in ("cond", "jump", "ijump", "call", "ret", "poppush", "none")]
         + ["kind_none_replay", "kind_none_replay_start", "kind_none_replay_empty"]
         + ["override_rollback", "override_unsent", "redirect_commit_other", "request_from_s1"]
+        + [f"request_kind_{name}" for name in KIND_NAMES.values()]
+        + ["request_rvc", "override_kind_rvc_only"]
         + ["redirect_oldest_legal", "redirect_oldest_void"],
     )
 

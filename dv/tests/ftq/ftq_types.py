@@ -17,7 +17,9 @@ CFI_IJUMP = 3
 CFI_CALL = 4
 CFI_RET = 5
 CFI_POP_PUSH = 6
+CFI_ICALL = 7
 CFI_KINDS = (CFI_COND, CFI_JUMP, CFI_IJUMP, CFI_CALL, CFI_RET, CFI_POP_PUSH)
+TAKEN_KINDS = CFI_KINDS + (CFI_ICALL,)
 KIND_NAMES = {
     CFI_NONE: "none",
     CFI_COND: "cond",
@@ -26,6 +28,7 @@ KIND_NAMES = {
     CFI_CALL: "call",
     CFI_RET: "ret",
     CFI_POP_PUSH: "poppush",
+    CFI_ICALL: "icall",
 }
 
 # Error reports, one for each port
@@ -58,12 +61,28 @@ class Struct:
             word >>= width
         return values
 
+    def bits(self, name):
+        """Most and least significant bit of a field."""
+        low = 0
+        for field, width in reversed(self.fields):
+            if field == name:
+                return low + width - 1, low
+            low += width
+        raise KeyError(f"{self.name} has no field {name}")
+
 
 HIST_BITS = Struct("hist_bits_t", [("count", 2), ("bits", 2)])
 
 BLOCK_PRED = Struct(
     "block_pred_t",
-    [("next_pc", PC_WIDTH), ("end_offset", OFFSET_WIDTH), ("taken", 1), ("hist", HIST_BITS.width)],
+    [
+        ("next_pc", PC_WIDTH),
+        ("end_offset", OFFSET_WIDTH),
+        ("taken", 1),
+        ("kind", KIND_WIDTH),
+        ("rvc", 1),
+        ("hist", HIST_BITS.width),
+    ],
 )
 
 FETCH_REQ = Struct(
@@ -73,6 +92,8 @@ FETCH_REQ = Struct(
         ("start_pc", PC_WIDTH),
         ("end_offset", OFFSET_WIDTH),
         ("taken", 1),
+        ("kind", KIND_WIDTH),
+        ("rvc", 1),
         ("next_pc", PC_WIDTH),
     ],
 )
@@ -184,18 +205,50 @@ def unpack_errors(word):
 
 
 EXPECTED_WIDTHS = {
-    "fetch_req_t": 87,
+    "fetch_req_t": 91,
     "redirect_t": 55,
     "commit_t": 69,
 }
 
+FETCH_REQ_BITS = {
+    "idx": (90, 85),
+    "start_pc": (84, 47),
+    "end_offset": (46, 43),
+    "taken": (42, 42),
+    "kind": (41, 39),
+    "rvc": (38, 38),
+    "next_pc": (37, 0),
+}
+
 
 def check_widths():
-    """Compare the struct widths with the interface specification."""
+    """Compare the struct widths and the request's field positions with the interface specification."""
     for struct in (FETCH_REQ, REDIRECT, COMMIT):
         expected = EXPECTED_WIDTHS[struct.name]
         if struct.width != expected:
             raise AssertionError(f"{struct.name} is {struct.width} bits, specification says {expected}")
+    for name, expected in FETCH_REQ_BITS.items():
+        if FETCH_REQ.bits(name) != expected:
+            raise AssertionError(
+                f"fetch_req_t.{name} at {FETCH_REQ.bits(name)}, specification says {expected}"
+            )
+
+
+def check_port_widths(dut):
+    """Compare the queue's struct ports with the structs that the bench packs."""
+    ports = (
+        ("bpu_ifu_req_o", FETCH_REQ),
+        ("exu_bpu_redirect_i", REDIRECT),
+        ("rob_bpu_commit_i", COMMIT),
+        ("pred_ftq_s1_i", PRED_S1),
+        ("pred_ftq_s2_i", PRED_S2),
+        ("ftq_pred_restart_o", RESTART),
+        ("ftq_err_o", ERR_EVENT),
+    )
+    for port, struct in ports:
+        width = len(getattr(dut, port))
+        if width != struct.width:
+            raise AssertionError(f"{port} is {width} bits, {struct.name} is {struct.width}")
 
 
 def chunk_of(pc):
