@@ -9,7 +9,9 @@ predictor (ITP) was reviewed the same way before its RTL was written, which
 gave rows I1 to I5, and so was the plan of the instruction prefetcher and
 its miss queue, which gave rows P1 to P5. Rows Q1 to Q3 are faults that the
 protocol models of the miss queue (``make model``) found in the rules after
-that review, before the queue's RTL was written. Each row gives the failing case, its
+that review, before the queue's RTL was written. Row K1 is a fault of the
+return stack found after release 1.2, whose fix changed the fetch request,
+and the review of that change gave rows K2 and K3. Each row gives the failing case, its
 severity, the fix now in the design (or why there is none), and the test or
 run that covers it.
 
@@ -306,3 +308,42 @@ run that covers it.
        cycle it takes a last beat of that line. This is the one exception
        to holding a demand miss until it is taken.
      - ``test_top_prefetch`` ``murphi_miss_withdrawn``; ``make model``
+   * - K1
+     - A 4-byte call at offset 0 of chunk F and a 4-byte ``jal x0`` at
+       offset 0 of chunk B, with the same BTB set and tag, both go to T.
+       B's block is predicted from F's way as a call and pushes. Its
+       position and target are right, so no redirect comes, and it commits
+       as a jump. The stack keeps one entry too many, the positions that
+       name B's freed entry read the next block written at that index, and
+       the caller's return is mispredicted on every pass.
+     - high
+     - The fetch request carries the kind and length of its taken
+       instruction, the micro-BTB learns them and s2 overrides on them,
+       and the backend must redirect a taken instruction whose kind or
+       length differs. A commit must agree in kind and length too.
+     - ``directed-kind_alias-220``, with every return checked for its
+       target; the return stack checked against the correct path's after
+       every redirect in every top-level case
+   * - K2
+     - The request of a taken block ends with an instruction that is not
+       taken, and the instruction's fall-through equals the request's next
+       PC, for example a conditional branch to the next instruction, or a
+       non-branch under another chunk's call way. End offset and next PC
+       agree, so a backend that compares only those sends no redirect, and
+       the history bit, path step or push of the taken slot stays.
+     - high
+     - The interface states the backend's whole misprediction test, which
+       includes a taken request whose instruction is not taken.
+     - ``test_top_bench`` ``test_not_taken_to_fall_through_redirects``
+       and ``test_predicted_taken_non_branch_redirects_as_none``
+   * - K3
+     - Some kind and length differences change no state: an indirect call
+       way over a direct call with the same target, a jump over an
+       indirect jump, or a length difference of a kind that does not push.
+       They still cost a redirect.
+     - low (performance)
+     - None. The rule stays one compare of the kind and the length,
+       because such aliases need the same set, tag, offset and target and
+       are rare.
+     - ``test_top_bench`` ``test_taken_instruction_must_match_kind_and_length``
+       (an indirect call way over a direct call is redirected)

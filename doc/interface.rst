@@ -210,7 +210,7 @@ most significant bit down.
      - APB3 error
 
 Each struct is packed in declaration order, the first field in the most
-significant bits, as declared in ``rtl/dbp_pkg.sv``. ``fetch_req_t`` is 87
+significant bits, as declared in ``rtl/dbp_pkg.sv``. ``fetch_req_t`` is 91
 bits, ``redirect_t`` 55 bits and ``commit_t`` 69 bits. The prefetch ports
 carry ``probe_rsp_t`` (52 bits), ``l2_req_t`` (55 bits), ``l2_fill_t`` (262
 bits) and ``refill_t`` (310 bits). A virtual line ``vline_t`` is 33 bits, PC
@@ -224,18 +224,26 @@ physical address bits 55:6.
      - Bits
      - Meaning
    * - ``idx``
-     - 86:81
+     - 90:85
      - FTQ entry of the block
    * - ``start_pc``
-     - 80:43
+     - 84:47
      - First instruction of the block
    * - ``end_offset``
-     - 42:39
+     - 46:43
      - Offset of the block's last instruction, 15 when the block runs to
        the end of its chunk
    * - ``taken``
-     - 38
+     - 42
      - The block ends with a predicted-taken control-flow instruction
+   * - ``kind``
+     - 41:39
+     - ``cfi_kind_e`` that the prediction gives the taken instruction,
+       ``CfiNone`` when ``taken`` is low
+   * - ``rvc``
+     - 38
+     - The prediction takes the taken instruction to be 2 bytes long, 0
+       when ``taken`` is low
    * - ``next_pc``
      - 37:0
      - Start PC of the following block
@@ -435,6 +443,12 @@ request carries the rewritten block from the cycle of the flush that names
 it. The request is valid then if fetch has taken every older entry. A
 request taken in that cycle is not voided.
 
+The ``kind`` and ``rvc`` fields of a taken block come from the BTB way
+that predicted its last instruction. The BTB keeps a partial tag, so that
+way can belong to another chunk with a different instruction at the same
+offset and the same target. The backend must then redirect the block even
+though its end offset and next PC are right (see `Redirect`_).
+
 Fetch flush
 -----------
 
@@ -469,7 +483,30 @@ mispredicted, and ``offset`` must lie between *X*'s start offset and its
 end offset. It must come at least four cycles after fetch took the request
 of *X* that no later flush voided (a request presented again after an
 override starts the count again), and never names an entry that an
-earlier redirect flushed. Its effect on *X* depends on the kind:
+earlier redirect flushed.
+
+The backend must redirect the first instruction of each block on the
+correct path that its request mispredicts. An instruction is *taken* when
+it is a control-flow instruction of any kind but ``CfiCond``, or a
+conditional branch that goes to its target. It is mispredicted when:
+
+- it is taken and lies below the end offset;
+- it lies at the end offset and is taken while the request's ``taken`` is
+  low, or is not taken while ``taken`` is high;
+- it is taken at the end offset, and its target differs from the request's
+  ``next_pc``, its kind from ``kind`` or its length from ``rvc``;
+- it is not taken at the end offset, and ``next_pc`` is neither the
+  address after it nor, for a 4-byte instruction at offset 15, offset 0 of
+  the next chunk;
+- it starts below the end offset and its last halfword lies at or above
+  it.
+
+A redirect carries the instruction's own kind, direction, length and next
+PC. Like any redirect, one for a wrong kind or length restores *X*'s
+snapshots and applies the instruction's own stack operation, history bits
+and loop outcome, and its corrected block starts at the same next PC.
+
+The effect of a redirect on *X* depends on the kind:
 
 .. list-table:: Redirect kinds
    :header-rows: 1
@@ -519,11 +556,12 @@ name the oldest live entry, and must come at least four cycles after fetch
 took the entry's request that no later flush voided and at least one cycle
 after its last redirect. Its contents must agree with the block as
 predicted or as its last redirect corrected it: the taken control-flow
-instruction is the one the block ends with, and ``cond_mask`` holds only
-branches up to it. The kind of the taken instruction can differ from that
-of the slot that ended the block (a BTB alias with the right target), and
-the commit still agrees. The design does not check this, and a commit that
-disagrees leaves the return stack and the tables in an unspecified state.
+instruction is the one the block ends with, with the kind, length and
+target of the request or of that redirect, and ``cond_mask`` holds only
+branches up to it. A commit therefore applies to the committed return
+stack the operation that its entry applied last. The design does not check
+this, and a commit that disagrees leaves the return stack and the tables in
+an unspecified state.
 The entry is freed in the cycle the commit is taken, and its table
 training runs in the four-stage update pipeline that follows
 (:doc:`prediction`). A commit that is not for the oldest live entry, or

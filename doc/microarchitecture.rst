@@ -91,7 +91,9 @@ s2 builds the block for each of the four ways it can end (slot 0 taken,
 slot 1 taken, cut after slot 1, end of chunk) from registered data and
 compares each with the guess before the directions are known. The
 directions only select one of four precomputed mismatch flags, which keeps
-the override path short. On an override s2 loads the PC register, squashes
+the override path short. A taken end carries its slot's kind and RVC flag,
+which the micro-BTB learns with the rest of the block and the queue keeps
+with the fetch fields, so each compare takes four bits more. On an override s2 loads the PC register, squashes
 s0 and s1, restores the history from the block's snapshot with the final
 bits, and the queue rolls back and flushes fetch. The loop counts and the
 return stack take the final block in s2.

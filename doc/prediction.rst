@@ -119,6 +119,10 @@ Then:
      - 0
      - {*c* + 1, 0}
 
+A taken block also carries the kind and RVC flag of its taken slot, which
+the fetch request passes on, and a block that is not taken carries
+``CfiNone`` and 0.
+
 The block's *history bits* are one bit per conditional slot reached, in
 slot order, up to and including the first taken slot: a count of 0, 1 or
 2, and the directions with slot 0's in bit 0. Unused bits are zero. A
@@ -129,14 +133,16 @@ Micro-BTB
 
 The micro-BTB has 32 fully associative entries keyed by start PC, each
 holding the last final prediction of that start (next PC, end offset, taken
-flag, history bits). It is searched in s0. On a miss it guesses the
-fall-through: end offset 15, not taken, next PC {*c* + 1, 0}, no history
-bits. In s3 it learns every final block, updating the entry of that start
-PC or replacing an entry of the design's choice, so a guess for a start
-that it has learned can still be the fall-through. A write in s3 is seen
+flag, kind and RVC flag of the taken slot, history bits). It is searched in
+s0. On a miss it guesses the fall-through: end offset 15, not taken, kind
+``CfiNone``, RVC flag 0, next PC {*c* + 1, 0}, no history bits. In s3 it
+learns every final block, updating the entry of that start PC or replacing
+an entry of the design's choice, so a guess for a start that it has
+learned can still be the fall-through. A write in s3 is seen
 by the s0 search of the next cycle. The micro-BTB shapes timing only. s2
 overrides whenever its guess differs from the final block in next PC, end
-offset, taken flag or history bits, so no guess ever reaches training.
+offset, taken flag, kind, RVC flag or history bits, so no guess ever
+reaches training.
 
 Training
 --------
@@ -622,24 +628,18 @@ below it. A position is either a queue index, naming that entry's slot, or
 a committed position, naming an entry of the committed stack. The
 speculative top of stack is a position and a count from 0 to 16.
 
-In s2 every block writes its entry's slot, whatever its operation,
-including a block that a redirect taken in that cycle squashes. The
-return-address slot takes the address after the block's taken slot, or
-after its slot 0 when none is taken (an empty slot 0 counts as a 4-byte
-instruction at offset 0). It also takes a link to the top before the
-block's operation, or for a pop-then-push to the position that its pop
-reaches (the top itself when the count is 0). A block with the return
-stack disabled has no operation, so its link is the top. The write takes
-effect at the end of the s2 cycle, so the block's own pop, and the block
-in s1 where it reads a slot, see the slot as it was before. The block's
-final prediction then applies its own operation, from its ending slot (the
-taken slot, if it is a call, return or pop-then-push):
+In s2 the block's final prediction applies its own operation, from its
+ending slot (the taken slot, if it is a call, return or pop-then-push). A
+block with the return stack disabled applies none.
 
-- Push: the top becomes the block's queue index, and the count moves up by
-  one unless it is 16.
+- Push: the block's slot takes the return address and a link to the top,
+  the top becomes the block's queue index, and the count moves up by one
+  unless it is 16.
 - Pop: with a count of 0 nothing changes. Otherwise the top becomes the
   link of the top's slot (for a queue index) or the committed position
   below (for a committed position), and the count moves down by one.
+- Pop-then-push: the pop, then the push, whose link is the position that
+  the pop reached (the top itself when the count is 0).
 
 A return slot predicts the return address at the top of stack, read in
 s1, when the count is above 0, and the BTB target otherwise. A block in
@@ -659,19 +659,14 @@ its pop reaches from there. A voided entry, and an entry whose block had
 the return stack disabled, applies and writes nothing.
 
 When an entry commits with a push (a committed call or pop-then-push with
-the return stack enabled), every queue-index position that names its
-index changes to the committed position where the push landed. This holds
-wherever the position is kept: the top, the links of every slot and every
-snapshot, those of free entries included. A commit without a push changes
-none. When an entry whose slot pushed commits without a push, positions
-can therefore still name it, and return predictions that read them can be
-wrong. Such a position reads the slot as the last write to that queue
-index left it, with its link changed by every committed push since.
-
-Unless an entry commits with another operation than the one it applied
-last, in s2 or at its last redirect, a committed position that a live
-position names is overwritten only by a committed push sixteen levels
-deeper, so a restore is exact.
+the return stack enabled), every queue-index position that names it
+changes to the committed position where the push landed: the top, the
+links of the slots and the snapshots. The interface requires a commit to
+agree with the kind and length of its block as predicted or as last
+redirected, so every entry commits with the operation that it applied last
+and no position that is still read names a freed entry. A committed
+position that a live position names is overwritten only by a committed
+push sixteen levels deeper, so a restore is exact.
 
 Ordering of reads and writes
 ----------------------------
@@ -714,9 +709,7 @@ comes from the design. Every compared value comes from the model.
        counters of :doc:`interface`
    * - ``ras_top``, ``ras_count``
      - Top of the speculative return stack and its count, after the
-       updates of the cycle. The address of a slot is read as it was
-       before the slot writes of the cycle, unless the cycle pushed the
-       top.
+       updates of the cycle
 
 Memories are read in s0 and written in u3. A read in cycle *r* sees every
 write of cycles before *r* and none of cycle *r*. Of the flop-held state
@@ -780,6 +773,6 @@ the number of slots (0, 1 or 2), and the others are single bits.
      - The commit cleared every ITP useful bit
 
 ``s3_final`` holds the start PC, the block prediction (next PC, end
-offset, taken flag, history bits), and for each slot its valid flag,
-offset, kind and predicted direction. A slot that is not valid has every
+offset, taken flag, kind, RVC flag, history bits), and for each slot its
+valid flag, offset, kind and predicted direction. A slot that is not valid has every
 field zero.

@@ -113,23 +113,18 @@ timing that the model does not know, so the bench reports them through
 ``note_override``, ``drop_redirect`` and ``drop_commit``.
 
 The scoreboard makes these calls in the order the trace gives. Within one
-cycle it runs, in this order: ``end_cycle``, which makes the return-stack
-slot writes of the cycle before, the restore of a redirect taken in the
+cycle it runs, in this order: the restore of a redirect taken in the
 cycle before, ``speculate`` for the block in s2, ``lookup`` for the block
 in s1, and the training of the commit in u2. A table flush is applied
 last, in the first cycle of its sweep, so the blocks that entered s0
-before the sweep have read every table as it was. A block that is in s2
-when a redirect is taken (it fired s0 two cycles earlier and no override
-squashed it) goes through ``squash`` instead of ``speculate``, which
-writes its return-stack slot and changes nothing else.
+before the sweep have read every table as it was.
 
 ``Ras`` also keeps a list stack with a full copy per entry, and
-``cross_check`` compares the two. A position that names an entry which
-committed without a push reads a slot that no list holds, and so does a
-position reached through one. ``cross_check`` leaves the speculative
-stack out while such a position is on it and counts ``stale_position``
-instead. A return whose target comes from a position that names such an
-entry counts ``stale_read``.
+``cross_check`` compares the two after every operation. A position that
+names an entry with no slot raises an error when it is read, and a commit
+whose stack operation or return address differs from what its entry
+applied last is refused, because :doc:`interface` forbids it. The
+scoreboard reports a refused commit as a mismatch.
 
 .. list-table::
    :header-rows: 1
@@ -196,8 +191,10 @@ Testbench
 The backend compares each block with the true path. The block diverges at
 the first instruction where the true path leaves it: a taken instruction
 before the end offset, a wrong direction or target at the end offset, a
-predicted-taken end on an instruction that is not a control-flow
-instruction, or an end offset inside a 4-byte instruction. It then sends a
+taken instruction at the end offset whose kind or length differs from the
+request's ``kind`` or ``rvc``, a predicted-taken end on an instruction
+that is not a control-flow instruction, or an end offset inside a 4-byte
+instruction. It then sends a
 redirect that names that instruction with its true kind, direction, RVC
 flag and next PC. When that instruction is not a control-flow
 instruction, the redirect has ``CfiNone`` and ``replay`` low. Replays
@@ -238,6 +235,16 @@ The following are checked in every cycle:
   return-stack count and top on ``trace`` equal the model's correct-path
   stack. In every other cycle that takes no redirect they equal the
   model's stack after the updates of the cycle.
+- In the cycle after each redirect other than the start, the return-stack
+  count and top on ``trace`` equal those of a stack that the backend keeps
+  from the true path alone, without the model. That stack has 16 entries,
+  drops the oldest on overflow and is empty after reset. Every instruction
+  up to and including the redirecting one applies its own operation, a
+  replayed instruction applies none, and so does every instruction of an
+  entry whose block had the return stack disabled. Every case of
+  ``test_top.py`` must make at least one such check (``ras_path_checked``).
+- In a case that names a label in ``CASE_RETURNS``, no return is
+  redirected for a wrong target once the label's block has committed.
 - Every count of ``trace.events`` equals the expected count in every
   cycle. ``block``, ``loop_override`` (the slots that took the loop
   prediction), ``ras_underflow`` (a final prediction that popped an
@@ -374,10 +381,17 @@ branches labelled ``A`` and ``B``.
    * - ``return_alias``
      - A call and a plain jump to one function, each at offset 0 of one of
        two chunks that share a BTB set and tag, after four calls from a
-       chunk of its own that bring the function into the cache. The
-       jump's block is predicted from the call's way and pushes, commits
-       as a jump, and the function's return 32 blocks later reads the
-       slot of that committed entry, which ``ras_model_stale_read`` counts
+       chunk of its own that bring the function into the cache. Each
+       block finds the way that the other committed last, with the right
+       target and the other kind, and is redirected
+       (``redirect_kind_mismatch``)
+   * - ``kind_alias``
+     - A 4-byte call and a 4-byte ``jal x0`` (a tail call) to one loop
+       function, at offset 0 of two chunks that share a BTB set and tag,
+       under two levels of 2-byte calls. The stack holds at most three
+       entries, so the case also requires that no return after the first
+       pass is redirected for a wrong target. It fails on a design that
+       lets the aliased block commit without a redirect
    * - ``indirect``
      - Indirect jumps and calls, returns from several call sites and
        coroutine switches
@@ -1784,6 +1798,9 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``redirect_taken``, ``redirect_target``, ``redirect_not_taken``
      - A redirect corrects a missed taken instruction, a wrong target or a
        wrong taken prediction
+   * - ``redirect_kind_mismatch``
+     - A redirect corrects the kind or length of a taken instruction whose
+       end offset and target were right
    * - ``redirect_fall_through``, ``redirect_split_end``
      - A not-taken end with the wrong next PC, or an end inside an
        instruction
@@ -1858,9 +1875,12 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
    * - ``ras_wrong_path_push``, ``ras_wrong_path_undone``
      - A redirect that squashes a block that pushed, and a restore that
        changed the top or count
-   * - ``ras_squashed_s2_write``
-     - A redirect taken while a block is in s2, whose slot write the
-       model applies
+   * - ``ras_path_checked``, ``ras_path_checked_nonempty``
+     - The check of the return stack against the true path's in the cycle
+       after a redirect, and one with a non-empty stack
+   * - ``exact_return_checked``
+     - A return committed after the label of ``CASE_RETURNS``, predicted
+       taken at its own offset
    * - ``ras_checked_after_redirect``, ``ras_checked_nonempty``
      - The return-stack check of the first block after a redirect, and
        one with a non-empty stack
@@ -2281,16 +2301,12 @@ ITP meta that s3 wrote for its own entry after the entry was reserved,
 which its harness checks against a reference copy of those fields. It
 maps the memories to flops (``smtbmc --nomem``), because the induction
 with memories kept as arrays did not finish in four minutes.
-The four-cycle rule and a commit that agrees with its block are rules
-that :doc:`interface` sets for the backend. The stack harness asks more
-than that rule, because a BTB alias with the right target lets an entry
-that pushed commit without a push. The stale positions that such a commit
-leaves are outside the stack proof, and the simulation checks
-``a_takeover_unnamed`` only until the first such commit after reset,
-because a slot read through a stale position can link to any index. The
-``return_alias`` case reaches such commits. The proofs sample the reset
-on clock edges, so they do not cover a reset that is asserted and
-released between two edges.
+The four-cycle rule and a commit that agrees with its block, in kind and
+length too, are rules that :doc:`interface` sets for the backend. The
+stack harness's commit rule follows from the second, because the entry's
+last operation is that of its request or of its last redirect. The proofs
+sample the reset on clock edges, so they do not cover a reset that is
+asserted and released between two edges.
 
 .. list-table::
    :header-rows: 1
@@ -2466,6 +2482,10 @@ What is not checked
 
 - The return-stack top on ``trace`` while the count is zero, and its top
   and count in a cycle that takes a redirect.
+- Return-stack entries below the top against the true path. The trace
+  shows only the top and the count, so the deeper entries are compared
+  with the model alone. Outside ``test_top.py`` the true-path check runs
+  but a case that makes none does not fail.
 - The carry from bit 31 into bit 32 of a counter in simulation. No run
   comes near 2^32 events, so ``CNT_HI`` reads zero in every test and the
   pair is checked for tearing only in its low half. The step of the
