@@ -75,9 +75,7 @@ corners, and the routed netlist is proved equal to the RTL.
 - Loop predictor of 32 entries that overrides TAGE for fixed trip counts,
   with checkpointed speculative counts.
 - Return address stack of 16 committed entries with drop-oldest overflow
-  and one speculative slot per queue entry, restored exactly while every
-  block commits with the stack operation that it predicted (a BTB alias
-  can break this, see the known issues).
+  and one speculative slot per queue entry, restored exactly on a redirect.
 - Fetch target queue of 64 entries with a four-stage commit update
   pipeline.
 - Fetch-directed instruction prefetcher that walks the final queue entries
@@ -108,8 +106,12 @@ describes the pipeline, `doc/verification.rst` the testbench and
 
 ## Prefetch ports
 
-Release 1.2 adds the ports below to `dbp_top`. The fetch, redirect, commit
-and register ports are unchanged. The block owns neither the instruction
+Release 1.2 adds the ports below to `dbp_top`. The redirect, commit and
+register ports are unchanged. The fetch request (`fetch_req_t`, 91 bits)
+now also carries the kind and length that the prediction gives the taken
+instruction, and your backend must redirect a taken instruction whose kind
+or length differs, even when its target is right (`doc/interface.rst`,
+Redirect). The block owns neither the instruction
 cache nor the instruction TLB and reaches them through these ports. A line
 is 64 bytes and moves as two 32-byte beats. A transfer takes place in a
 cycle in which its valid and ready are both high, and every valid, ready
@@ -235,17 +237,17 @@ RTL and constraints of this tree.
 | TAGE or ITP override | at most two bubbles | 2 bubbles after each of 2,471 overrides, 996 of them to an ITP target | `make test` (same cases) |
 | Redirect to first corrected fetch | at most two cycles | 2 cycles at most over 745 redirects; two cycles after the freeing commit in the full-queue case that the specification states | `make test` (same cases, `queue_full-tight_loop-302`) |
 | Accuracy, TAGE path against gshare | at least 25% fewer conditional mispredictions | 28.6% fewer over all 14 workloads (12.52 against 17.53 per 1,000 instructions), 29.0% on the RISC-V programs, 26.7% on the synthetic streams, 20 blocks in flight | `make accuracy` |
-| Indirect targets with the ITP, model | (reported, no target) | 897.20 to 338.23 target mispredictions per 1,000 indirect jumps and calls (62.3% fewer), ITP off (the BTB target alone) against on, over the 114,388 of `dispatch`, `fptr`, `interp`, `switch` and `vcall`, 20 blocks in flight; conditional mispredictions unchanged | `make accuracy` |
+| Indirect targets with the ITP, model | (reported, no target) | 897.20 to 337.43 target mispredictions per 1,000 indirect jumps and calls (62.4% fewer), ITP off (the BTB target alone) against on, over the 114,388 of `dispatch`, `fptr`, `interp`, `switch` and `vcall`, 20 blocks in flight; conditional mispredictions unchanged | `make accuracy` |
 | Loop predictor on nested loops, model | (reported, no target) | 1.40 to 1.17 conditional mispredictions per 1,000 instructions (16.6% fewer) over `loops`, `matrix` and the nested-loop stream, 20 blocks in flight | `make accuracy-loop` |
-| Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 43.2% fewer conditional mispredictions (96.53 against 169.96 per 1,000 conditional branches) over the first 50,000 instructions of each of the 14 workloads, with the loop predictor off; the model in the same harness gives 43.9% | `make accuracy-rtl` |
-| Indirect targets with the ITP, RTL, short traces | (reported, no target) | 908.18 to 471.28 target mispredictions per 1,000 indirect jumps and calls (48.1% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.16 to 472.45 (47.3%) | `make accuracy-rtl` |
-| Loop predictor on nested loops, RTL | (reported, no target) | 13.81 to 8.95 conditional mispredictions per 1,000 conditional branches (35.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
-| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 80 ps of worst setup slack, with input and output delays on every port, on the path from the probe response port through the miss queue's compare stage into its request register; 235,611 cells including 130 register file macros, 42,990 of them registers, 64,214 µm² in all | `make synth` |
-| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +53.3 ps (a bit of the probe response's line port into an entry of the miss queue), worst hold slack +50.8 ps, after extraction; from `rst_ni` into the reset synchronizer +928.0 ps setup and +131.0 ps hold | `make pnr` |
-| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +300.8 ps, worst hold slack +15.0 ps; from `rst_ni` +890.5 ps setup and +184.1 ps hold | `make pnr` |
-| Routing | every net routed, no router DRC violation | 280,561 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
-| Layout size | (reported, no target) | 276,042 cells and 130 register file macros (fakeregfile_64x64), 68,088 µm² of cells and macros on a 383.6 × 383.6 µm die at 45% core utilization | `make pnr` |
-| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 109 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
+| Accuracy, TAGE path on the RTL against gshare, short traces | (reported; the target is judged on the model) | 43.7% fewer conditional mispredictions (94.91 against 168.54 per 1,000 conditional branches) over the first 50,000 instructions of each of the 14 workloads, with the loop predictor off; the model in the same harness gives 42.8% | `make accuracy-rtl` |
+| Indirect targets with the ITP, RTL, short traces | (reported, no target) | 907.22 to 474.48 target mispredictions per 1,000 indirect jumps and calls (47.7% fewer) over 10,325 in the five programs, `CTRL.ITP_EN` 0 against 1 with `LOOP_EN` 0; the model in the same harness gives 896.95 to 469.73 (47.6%) | `make accuracy-rtl` |
+| Loop predictor on nested loops, RTL | (reported, no target) | 13.44 to 10.46 conditional mispredictions per 1,000 conditional branches (22.2% fewer) over `loops`, `matrix` and the nested-loop stream, `CTRL.LOOP_EN` 0 against 1 | `make accuracy-rtl` |
+| Clock, synthesis | 575 MHz (1.739 ns) at the slow corner | met by the layout estimate with 86 ps of worst setup slack, with input and output delays on every port, on the path from the redirect port through the queue's redirect check into its release counter; 235,981 cells including 130 register file macros, 43,389 of them registers, 64,378 µm² in all | `make synth` |
+| Layout, slow corner (WC) | no negative setup or hold slack at 575 MHz | worst setup slack +58.2 ps (the s2 block's history snapshot into a folded history register, the override's restore), worst hold slack +50.6 ps, after extraction; from `rst_ni` into the reset synchronizer +906.6 ps setup and +152.8 ps hold | `make pnr` |
+| Layout, fast corner (BC) | no negative setup or hold slack at 575 MHz | worst setup slack +290.5 ps, worst hold slack +13.2 ps; from `rst_ni` +878.2 ps setup and +196.2 ps hold | `make pnr` |
+| Routing | every net routed, no router DRC violation | 282,251 signal nets, none unrouted, 0 violations, 0 antenna violations | `make pnr` |
+| Layout size | (reported, no target) | 277,723 cells and 130 register file macros (fakeregfile_64x64), 68,613 µm² of cells and macros on a 384.0 × 384.0 µm die at 45% core utilization | `make pnr` |
+| Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 95 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
 | Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_prefetch.mixed_traffic` on random program 72, seed 1124, with the cache and L2 models: passed in 1,321 cycles with 0 output mismatches against the RTL run beside it, over 165 probes, 126 prefetch requests and 16 demand requests to the L2 with fills out of order, 202 refill beats and 6 invalidations, with counters 24 to 33 equal to the prefetch model under traffic and at rest (`PF_ISSUED` 126, `DEMAND_MISSES` 14, `DEMAND_LATE` 3, `STALE_DROPS` 41) | `make gate-test` |
 | Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
 | Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,376), 99.9% of branches (866 of 867; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (90, 47) and `dbp_mq` (226, 103) hit; all 229 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
@@ -266,13 +268,14 @@ correlated branch triples, nested fixed-count loops and deep recursion.
 The short traces of the programs are kept in `dv/tests/cases/traces/`, so
 one RTL accuracy case runs in `make test` without them.
 
-`make test` runs 460 tests. Every top-level test runs with models of the
+`make test` runs 484 tests. Every top-level test runs with models of the
 instruction cache and the L2, and in all but five of them fetch waits for
 its own misses. The tests are the top level against the reference model
-(45 cases, directed and random on fixed seeds, with backpressure, illegal
-indices, a full queue, a BTB alias that commits a predicted call as a
-jump, back-to-back redirects, reset in mid-traffic, a
-random initial state, enable changes and table flushes under traffic), the
+(46 cases, directed and random on fixed seeds, with backpressure, illegal
+indices, a full queue, BTB aliases of another kind with the right target,
+back-to-back redirects, reset in mid-traffic, a random initial state,
+enable changes and table flushes under traffic, and the return stack
+checked against the true path's after every redirect), the
 indirect target predictor's cases (one for each review finding I1 to I5,
 enable changes under traffic and a useful-bit reset in a burst of
 mispredictions), the prefetch cases (24, with the miss queue compared with
@@ -293,16 +296,17 @@ the instruction-cache and L2 models, and the model's own tests.
 | A demand miss for a line already in the queue waits while no entry is free | The demand port's ready is formed from registers, so it cannot compare the line in its own cycle, and it is low whenever the budget has no free entry. Such a miss is taken, and merges, once an entry frees. |
 | A demand miss can starve under very frequent invalidations | Each invalidation marks an issued demand entry stale, including one whose request still waits in the request register, and the entry is requested again only after its stale line has drained. When invalidations come closer together than a demand round trip (the L2 taking the request, its latency and the refill port), the same miss can be sent again and again without being answered. A soak run with an invalidation every five cycles or so and a slow L2 held one miss for over 3,000 cycles, with the design and the model in step every cycle. The specification gives no forward-progress bound for that case, and `fence.i` does not come that often. |
 | A demand miss can wait three cycles for probe responses | Room for probes is cut in the cycle after a demand miss waited, so a probe can still be taken in the miss's first cycle and a third response can follow, one more than `ProbeLatency`. |
-| A BTB alias leaves the return stack off the correct path | A commit agrees with its block by position, so a plain jump predicted from another chunk's call way, with the right target, commits as a jump and no redirect comes. Its block pushed in s2 and its commit pushes nothing, so the speculative stack keeps one entry too many, and positions that name the freed entry read whatever the next block at its queue index writes there. Return predictions that read them can be wrong until they are popped or a later commit with a push at that queue index turns them into committed positions, and a restore in that time gives back a stack that differs from the correct path's. The specification states the rule (`doc/prediction.rst`, Return address stack), the model follows it and `directed-return_alias-219` compares it with the RTL. No random or directed case besides that one reaches such a commit. |
-| Return-stack ownership is not checked after a BTB alias | The stack proof assumes that every commit applies the stack operation its entry applied last, and the simulation assertion `a_takeover_unnamed` stops checking after the first commit without a push of an entry that pushed, because a slot read through a stale position can link to any index from then on. |
+| A BTB alias of another kind costs a redirect even where no state differs | The backend redirects every taken instruction whose kind or length differs from the request's, including an indirect call predicted from a direct call's way with the same target, a jump from an indirect jump's way, or a length difference of a kind that does not push, although none of these changes the return stack or the histories. Such an alias needs the same BTB set, tag, offset and target. |
+| The true-path return-stack check sees the top and count only | The trace shows the top and count of the return stack, so after a redirect the entries below the top are compared with the reference model but not with the true path. Outside `test_top.py` the check runs, but a case that makes no such check does not fail. |
+| The loop predictor raises mispredictions on the RTL's short trace of `loops` | `make accuracy-rtl` on this tree gives 20.21 conditional mispredictions per 1,000 conditional branches on `loops` with `CTRL.LOOP_EN` set against 16.79 with it clear, although 2,224 loop overrides saved 25 mispredictions and caused 22. The nested-loop workloads as a whole still gain 22.2%. The difference comes from the other predictions of that run and was not investigated further. |
 | Mutant M052 is waived | The fault writes the wide-end bit as 1 when s1 writes an entry. s2 or a redirect rewrites the bit before the entry can enter the scan window, and the scan reads no entry outside the window, so no port sees the fault. |
 | A scan pointer clamped one cycle late is seen only by the unit testbench | A fault that moves the prefetch pointer to the final pointer, instead of the window's end, when fetch has run ahead of the final pointer delays the scan by one cycle. The prefetch scan's unit testbench catches it (the checker's window and pointer-step assertions), but the top-level cases never reach that pointer state, so no top-level check sees it. It is not a mutant row. |
 | Equivalence leaves clock and reset glitches unchecked | The equivalence tool's control rule finds no RTL partner for the last stage of the reset synchronizer and gives no answer, so the job uses its plain control check instead, which accepts clocks through buffers and inverters only and clears from the reset input or its synchronizer only. `tools/README.rst` gives the settings. |
 | Gate-level test runs beside the RTL in a short case | The netlist has none of the testbench's observation points, so the RTL runs on the same inputs and supplies them, while every port checked against the model comes from the netlist and is compared with the RTL's in every cycle. The netlist simulates over 50 times slower with cocotb loaded, so the netlist run is `mixed_traffic`, which needs about 1,300 cycles, rather than a long random case. |
 | Swept TAGE entries hold tag 0 | Blocks whose tag hash is 0 hit them right after reset, as the specification says, and then defer to the alternate while the counters are weak. |
 | Three TAGE cases run with the ITP disabled | `directed-alloc_fail-212`, `counters_model-alloc_fail-708` and `useful_reset-useful_reset-905` pick their next victim with an indirect jump that must keep mispredicting. With the ITP enabled it learns that jump, so the failed allocations and the useful-counter reset near a redirect that these cases exist to reach no longer happen. They write `CTRL` with `ITP_EN` clear during the sweep after reset, and every other case runs with the ITP enabled. |
-| Thin setup margin at the slow corner | The routed layout leaves 53.3 ps at the slow corner, on the path from the probe response's line port through the miss queue's line compares into an entry's register. The layout estimate of `make synth` leaves 80 ps. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
-| Power grid via warnings near the macros | In the layout of this tree the power grid step logs 55 distinct warnings that no via was inserted between M4 and M5 and 213 that vias were removed (175 between M2 and M5). `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
+| Thin setup margin at the slow corner | The routed layout leaves 58.2 ps at the slow corner, on the path from the s2 block's history snapshot into a folded history register of the history manager. The layout estimate of `make synth` leaves 86 ps, on the path from the redirect port into the queue's release counter. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
+| Power grid via warnings near the macros | In the layout of this tree the power grid step logs 19 distinct warnings that no via was inserted between M4 and M5 and 231 that vias were removed (174 between M2 and M5). `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
 | Mutant rows are 30 control and 22 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
