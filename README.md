@@ -182,8 +182,7 @@ one-line faults, each run against its test). The coverage run fails on any
 failing test, so it is also CI's test run. `make test` runs the same tests
 without coverage and is not part of `make ci`. `.ci/run` installs what
 these need, ccache included, and calls `make ci`. On a clean clone with an
-empty `HOME`, `.ci/run` took 15.5 minutes on 8 cores, with a gate-level
-run and an equivalence proof sharing the machine for part of it.
+empty `HOME`, `.ci/run` took 14 minutes on 8 cores.
 
 The release steps run outside `make ci`. `make pnr` synthesizes the whole
 block and takes it through placement, clock tree, routing and extraction
@@ -250,7 +249,7 @@ RTL and constraints of this tree.
 | Equivalence | routed netlist equal to the RTL, macros compared at their pins | equivalent, proved in 95 s on 4 threads (the netlist after routing with its clock tree, buffers and hold cells, tap and filler cells aside) | `make equiv` |
 | Gate-level test | the synthesized netlist passes one top-level test against the reference model | `top_prefetch.mixed_traffic` on random program 72, seed 1124, with the cache and L2 models: passed in 1,321 cycles with 0 output mismatches against the RTL run beside it, over 165 probes, 126 prefetch requests and 16 demand requests to the L2 with fills out of order, 202 refill beats and 6 invalidations, with counters 24 to 33 equal to the prefetch model under traffic and at rest (`PF_ISSUED` 126, `DEMAND_MISSES` 14, `DEMAND_LATE` 3, `STALE_DROPS` 41) | `make gate-test` |
 | Reset from unknown values | the netlist leaves reset with every control output known | request valid, flush valid, both readys, `apb_pready_o`, `apb_pslverr_o`, the probe, L2 request and refill valids and the demand-miss, fill and invalidation readys known in every cycle during reset and for 764 cycles after, the readys rising in the cycle after the initialization sweep, and the first request after the start carrying the start PC | `make gate-reset` |
-| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,376), 99.9% of branches (866 of 867; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (90, 47) and `dbp_mq` (226, 103) hit; all 229 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% of lines and 90% of branches, with every cover point of the test plan | 100.0% of lines (2,391), 99.9% of branches (868 of 869; the counter carry into bit 32, which is proved instead), with every line and branch of `dbp_pf` (90, 47) and `dbp_mq` (226, 103) hit; all 232 cover points hit; four points excluded, the package's two checkpoint-offset functions, which only elaboration evaluates | `make coverage` |
 | Mutants | 30 one-line faults, every one killed or at most two waived | 52 rows: the 30 of release 1.0, 10 drawn on the indirect target predictor and 12 drawn on the prefetch scan, the miss queue and the lines changed for them (7 control, 5 datapath). 51 killed, and M052, equivalent at the ports, waived with its reason | `make mutants` |
 | Proofs | ordering, nothing lost or duplicated, ownership, progress within a bound, allocation rule, register port | every property proved by k-induction at small sizes, among them the ITP's allocation rule, each commit training with its own entry's meta, and the miss queue's one live entry per line, no demand entry freed without its refill and no stale beat passed on (depth 6); 25 planted faults, the six of the miss queue and the scan caught | `make formal`, `make formal-planted` |
 | Protocol models | no line with two live requests, every demand miss taken answered by one refill of its line, no line read before an invalidation installed after it, no deadlock, each model within five minutes | `mq_messages` 666,304 states in 14 s and `mq_pipeline` 4,915,582 states in 151 s on 8 threads, no error, at three entries (one kept for demand misses) and two lines | `make model` |
