@@ -23,7 +23,8 @@ so every PC at the ports carries address bits 38 to 1 (type ``pc_t``, 38
 bits). A *chunk* is an aligned 32-byte region, and an *offset* is the
 halfword index of an instruction inside its chunk (4 bits). A fetch block
 lies inside one chunk. It starts at its start PC and ends at its *end
-offset*, the offset of the first halfword of its last instruction. A 4-byte
+offset*, the offset of the first halfword of its last instruction, or 15
+when it is not taken and runs to the end of its chunk. A 4-byte
 instruction that starts at offset 15 belongs to the chunk where it starts.
 A block that falls through from it is followed by the block at offset 0 of
 the next chunk, whose first instruction is at offset 1. That next PC is
@@ -499,7 +500,8 @@ conditional branch that goes to its target. It is mispredicted when:
   address after it nor, for a 4-byte instruction at offset 15, offset 0 of
   the next chunk;
 - it starts below the end offset and its last halfword lies at or above
-  it.
+  it, unless it is a 4-byte instruction at offset 14 and the request is not
+  taken, with end offset 15 and ``next_pc`` at offset 0 of the next chunk.
 
 A redirect carries the instruction's own kind, direction, length and next
 PC. Like any redirect, one for a wrong kind or length restores *X*'s

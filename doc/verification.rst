@@ -200,8 +200,11 @@ flag and next PC. When that instruction is not a control-flow
 instruction, the redirect has ``CfiNone`` and ``replay`` low. Replays
 pick a random instruction of a live entry and set ``empty`` when it is the
 first one of the entry, and now and then on a later one. A redirect can
-also confirm an instruction that was predicted correctly. Commits carry
-the conditional mask and the taken instruction of the entry as it ended.
+also confirm an instruction that was predicted correctly. The backend
+always confirms a 4-byte instruction at offset 14 under a block that is
+not taken and ends at offset 15, because it treats that end as one inside
+the instruction. Commits carry the conditional mask and the taken
+instruction of the entry as it ended.
 
 The following are checked in every cycle:
 
@@ -1532,9 +1535,10 @@ itself. It takes the first
 50,000 instructions of each workload of ``make accuracy``, plus the 1,040
 that the backend may walk past the oldest live entry, and runs them
 through the top-level testbench with every check on until the 50,000 have
-committed. The fetch model is always ready, there are no replays or
-confirming redirects, and the backend redirects 0 to 4 cycles and commits
-0 to 10 cycles after it has walked a block. A conditional misprediction is
+committed. The fetch model is always ready, there are no replays, the
+only confirming redirects are those at offset 14 (see `Testbench`_), and
+the backend redirects 0 to 4 cycles and commits 0 to 10 cycles after it
+has walked a block. A conditional misprediction is
 a redirect of kind ``CfiCond`` at an offset where the entry's final
 prediction holds a conditional slot with the other direction. It counts
 once its instruction has committed, and the figures are per 1,000
@@ -1803,7 +1807,8 @@ the model keeps (``btb_*``, ``bim_*``, ``tage_model_*``, ``loop_model_*``,
        end offset and target were right
    * - ``redirect_fall_through``, ``redirect_split_end``
      - A not-taken end with the wrong next PC, or an end inside an
-       instruction
+       instruction (end offset 15 over a 4-byte instruction at offset 14
+       included)
    * - ``redirect_kind_*``
      - A redirect of that kind is sent
    * - ``redirect_replay``, ``replay_void``, ``replay_empty``

@@ -307,6 +307,6 @@ the instruction-cache and L2 models, and the model's own tests.
 | Thin setup margin at the slow corner | The routed layout leaves 58.2 ps at the slow corner, on the path from the s2 block's history snapshot into a folded history register of the history manager. The layout estimate of `make synth` leaves 86 ps, on the path from the redirect port into the queue's release counter. Synthesis trades spare slack for area, so a small RTL change can move the worst path. The loop training path that was closest in release 1.1 was not pipelined. |
 | Power grid via warnings near the macros | In the layout of this tree the power grid step logs 19 distinct warnings that no via was inserted between M4 and M5 and 231 that vias were removed (174 between M2 and M5). `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
-| Confirming redirects from the backend model | The backend model sends a legal `CfiNone` redirect when a fall-through block ends with a 4-byte instruction at offset 14. The design handles it; it only costs test traffic. |
+| Confirming redirects from the backend model | The backend model redirects every block that is not taken, ends at offset 15 and holds a 4-byte instruction at offset 14, naming that instruction with its own kind (`CfiNone` or a not-taken `CfiCond`) and the next PC at offset 0 of the next chunk. The interface does not require this redirect when the request's next PC is offset 0 of the next chunk, which holds for every such request that the design sends, so the redirect confirms a correct block. The entry is rewritten to end at offset 14 and every younger entry is predicted again. The top-level cases therefore never commit such a block as it was predicted, and its commit never invalidates an unconfirmed BTB slot at offset 15, which a commit of the block as predicted would do. |
 | Mutant rows are 30 control and 22 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
 | Five assertions fire only in the proofs | The planted faults of the pointer order, reservations and progress properties are caught by the testbench's own checks first, which end the simulation before the bound checker fires. The proofs show that each of these assertions fires. |
