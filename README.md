@@ -308,5 +308,7 @@ the instruction-cache and L2 models, and the model's own tests.
 | Power grid via warnings near the macros | In the layout of this tree the power grid step logs 19 distinct warnings that no via was inserted between M4 and M5 and 231 that vias were removed (174 between M2 and M5). `syn/pnr_check.py` does not read them, and no release 1.0 log is kept to compare. |
 | ITP useful-bit reset not reached by the long traces | Over the long traces of `make accuracy` the ITP made 30,073 allocations with 87 failures and TAGE 86,455 with 6, so neither useful reset fires outside the directed tests (`run.py --useful`). |
 | Confirming redirects from the backend model | The backend model redirects every block that is not taken, ends at offset 15 and holds a 4-byte instruction at offset 14, naming that instruction with its own kind (`CfiNone` or a not-taken `CfiCond`) and the next PC at offset 0 of the next chunk. The interface does not require this redirect when the request's next PC is offset 0 of the next chunk, which holds for every such request that the design sends, so the redirect confirms a correct block. The entry is rewritten to end at offset 14 and every younger entry is predicted again. The top-level cases therefore never commit such a block as it was predicted, and its commit never invalidates an unconfirmed BTB slot at offset 15, which a commit of the block as predicted would do. |
+| A taken BTB alias at offset 0 behind a 4-byte instruction at offset 15 has no required redirect | After a block falls through from a 4-byte instruction at offset 15, the next block starts at offset 0 of the next chunk and its first instruction is at offset 1. A BTB way of an aliasing chunk at offset 0 hits there, so the design can send a taken request that ends at offset 0 with that way's kind and target. No rule of the interface's misprediction test names an instruction of this block, so the interface requires no redirect although the block leaves the correct path, and the backend model stops with "left its block". A directed program reaches this request: a 4-byte instruction at offset 15 of chunk 0x80000000 falls through into chunk 0x80000020, and a `j` at offset 0 of chunk 0xc0004020 has the same BTB set and tag. No case in the suite reaches it. With a copy of the testbench whose backend redirects that block at offset 0 with `CfiNone`, `taken` and `replay` low and the next PC at offset 1, the design and the model agree, and the commit invalidates the alias way. |
+| The accuracy model's front end skips one required redirect | The model's front end that `make accuracy` runs does not redirect a block that is not taken when its end offset lies below 15 inside a 4-byte instruction and its next PC is the address after that instruction, although the interface calls that instruction mispredicted. Such a block needs a BTB slot of an aliasing chunk that lies one halfword into the instruction, claims 2 bytes and cuts the block. The effect on the figures was not measured. |
 | Mutant rows are 30 control and 22 datapath | Each unit's share was split with its control half rounded up, so the table holds a little over half control lines. Rows are never removed to even this out. |
 | Five assertions fire only in the proofs | The planted faults of the pointer order, reservations and progress properties are caught by the testbench's own checks first, which end the simulation before the bound checker fires. The proofs show that each of these assertions fires. |
